@@ -1,0 +1,377 @@
+// ============================================================================
+// mtsu_pkg.sv : configuration, types and constants
+// ============================================================================
+
+package mtsu_pkg;
+
+  // ==========================================================================
+  // Build configuration
+  // ==========================================================================
+
+  typedef struct packed {
+    int unsigned ports;
+    int unsigned deskew_depth;
+    int unsigned frame_words;
+    int unsigned desc_depth;
+  } cfg_t;
+
+  localparam cfg_t CFG_DEFAULT = '{
+    ports:        2,
+    deskew_depth: 64,
+    frame_words:  512,
+    desc_depth:   256
+  };
+
+  // ==========================================================================
+  // Structure
+  // ==========================================================================
+
+  localparam int MAX_PORTS   = 4;
+  localparam int LANES       = 4;
+  localparam int SLOTS       = 5;
+  localparam int PCS_LANES   = 20;
+  localparam int WORD_BLOCKS = 4;
+  localparam int ROUND_WORDS = 5;
+
+  // ring slack beyond the deskew depth, and the fault margin within it
+  localparam int RING_SLACK   = 8;
+  localparam int FAULT_MARGIN = 3;
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+
+  localparam int SER_W      = 64;
+  localparam int PAYLOAD_W  = 64;
+  localparam int HDR_W      = 2;
+  localparam int BLOCK_W    = HDR_W + PAYLOAD_W;
+  localparam int CYCLE_W    = 16;
+  localparam int BITOFS_W   = 6;
+  localparam int TAG_W      = CYCLE_W + BITOFS_W;
+  localparam int SLOT_W     = 3;
+  localparam int LANE_W     = 2;
+  localparam int PCS_W      = 5;
+  localparam int WORDIDX_W  = 3;
+  localparam int DEPTH_W    = 8;
+  localparam int NUM_W      = 16;
+  localparam int CNT_W      = 32;
+  localparam int HCNT_W     = 16;
+  localparam int MARKER_W   = 24;
+  localparam int INTERVAL_W = 16;
+  localparam int LEN_W      = 14;
+
+  localparam int SEC_W      = 48;
+  localparam int NS_W       = 30;
+  localparam int FRAC_W     = 16;
+  localparam int EPOCH_W    = 16;
+  localparam int TB_W       = 64;
+  localparam int TB_FRAC_W  = 16;
+  localparam int RATE_W     = 44;
+  localparam int RATE_FRAC_W = 40;
+  localparam int UI_W       = 36;
+  localparam int UI_FRAC_W  = 40;
+  localparam int OFS_W      = 32;
+
+  localparam int AXIL_ADDR_W = 16;
+  localparam int AXIS_DATA_W = 256;
+  localparam int AXIS_KEEP_W = AXIS_DATA_W / 8;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  // sync header, bit 0 first on the wire
+  localparam logic [HDR_W-1:0] HDR_DATA = 2'b10;
+  localparam logic [HDR_W-1:0] HDR_CTRL = 2'b01;
+
+  // control block types
+  localparam logic [7:0] BT_IDLE  = 8'h1e;
+  localparam logic [7:0] BT_OSET  = 8'h4b;
+  localparam logic [7:0] BT_START = 8'h78;
+  localparam logic [7:0] BT_T0    = 8'h87;
+  localparam logic [7:0] BT_T1    = 8'h99;
+  localparam logic [7:0] BT_T2    = 8'haa;
+  localparam logic [7:0] BT_T3    = 8'hb4;
+  localparam logic [7:0] BT_T4    = 8'hcc;
+  localparam logic [7:0] BT_T5    = 8'hd2;
+  localparam logic [7:0] BT_T6    = 8'he1;
+  localparam logic [7:0] BT_T7    = 8'hff;
+
+  localparam logic [29:0] NS_PER_SEC = 30'd1_000_000_000;
+
+  // time-base units are ns with TB_FRAC_W fraction bits
+  localparam logic [TB_W-1:0] AGG_BLOCK_TB = 64'd41943;    // 640 ps
+  localparam logic [TB_W-1:0] ROUND_TB     = 64'd838861;   // 12.8 ns
+
+  // 1e9 / 575e6 ns and 1e9 / 25.78125e9 ns, 40 fraction bits
+  localparam logic [RATE_W-1:0] RATE_NOMINAL = 44'd1912194135263;
+  localparam logic [UI_W-1:0]   UI_NOMINAL   = 36'd42647723744;
+
+  // ==========================================================================
+  // Lane path
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [CYCLE_W-1:0]  cycle;
+    logic [BITOFS_W-1:0] bit_ofs;
+  } tag_t;
+
+  // hdr in the low bits, so the vector is in wire order from bit 0
+  typedef struct packed {
+    logic [PAYLOAD_W-1:0] payload;
+    logic [HDR_W-1:0]     hdr;
+  } block_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    tag_t              tag;
+    block_t            blk;
+  } lane_blk_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              marker;
+    tag_t              tag;
+    block_t            blk;
+  } ml_blk_t;
+
+  typedef struct packed {
+    logic [SLOTS-1:0]             locked;
+    logic [SLOTS-1:0][PCS_W-1:0]  lane;
+  } ml_map_t;
+
+  typedef struct packed {
+    block_t              blk;
+    tag_t                tag;
+    logic [LANE_W-1:0]   phys;
+    logic [DEPTH_W-1:0]  depth;
+    logic                perr;
+  } dsk_blk_t;
+
+  typedef struct packed {
+    logic                               marker;
+    logic [WORDIDX_W-1:0]               word;
+    dsk_blk_t [WORD_BLOCKS-1:0]         blk;
+  } dsk_word_t;
+
+  // ==========================================================================
+  // Decoder outputs
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [NUM_W-1:0]    num;
+    logic [PCS_W-1:0]    lane;
+    logic [LANE_W-1:0]   phys;
+    tag_t                tag;
+    logic [DEPTH_W-1:0]  depth;
+    logic                fault;
+  } start_rec_t;
+
+  typedef struct packed {
+    logic [WORDIDX_W-1:0]                    word;
+    logic [WORD_BLOCKS-1:0]                  perr;
+    logic [WORD_BLOCKS-1:0][LANE_W-1:0]      phys;
+    logic [WORD_BLOCKS-1:0][DEPTH_W-1:0]     depth;
+    tag_t [WORD_BLOCKS-1:0]                  tag;
+  } mrk_word_t;
+
+  typedef struct packed {
+    logic [WORD_BLOCKS-1:0][PAYLOAD_W-1:0] data;
+    logic [WORD_BLOCKS-1:0]                dv;
+    logic                                  eof;
+    logic [1:0]                            eof_blk;
+    logic [2:0]                            eof_bytes;
+    logic                                  eof_err;
+    logic                                  eof_perr;
+    logic                                  eof_cancel;
+    logic                                  sof;
+    logic [1:0]                            sof_blk;
+    logic [NUM_W-1:0]                      sof_num;
+  } dec_word_t;
+
+  // ==========================================================================
+  // Time
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    STAT_INVALID  = 2'd0,
+    STAT_DEGRADED = 2'd1,
+    STAT_VALID    = 2'd2
+  } status_e;
+
+  typedef struct packed {
+    logic [TB_W-1:0]    tb;
+    logic [SEC_W-1:0]   sec;
+    logic [NS_W-1:0]    ns;
+    logic [FRAC_W-1:0]  frac;
+    logic [EPOCH_W-1:0] epoch;
+  } tod_t;
+
+  typedef struct packed {
+    logic               neg;
+    logic [SEC_W-1:0]   sec;
+    logic [NS_W-1:0]    ns;
+  } step_t;
+
+  typedef struct packed {
+    logic [TB_W-1:0]    t_last;
+    logic [CYCLE_W-1:0] c_last;
+    logic [UI_W-1:0]    ui;
+    logic               acquired;
+    logic               degraded;
+  } trk_t;
+
+  typedef struct packed {
+    logic [NUM_W-1:0]   num;
+    logic [SEC_W-1:0]   sec;
+    logic [NS_W-1:0]    ns;
+    logic [FRAC_W-1:0]  frac;
+    logic [EPOCH_W-1:0] epoch;
+    status_e            status;
+  } stamp_t;
+
+  // ==========================================================================
+  // Configuration from the register block
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [7:0]  lock_good;
+    logic [7:0]  lock_bad;
+    logic [9:0]  lock_window;
+  } lane_cfg_t;
+
+  typedef struct packed {
+    logic [PCS_LANES-1:0][MARKER_W-1:0] table_m;
+    logic [INTERVAL_W-1:0]              interval;
+  } marker_cfg_t;
+
+  typedef struct packed {
+    logic                     enable;
+    logic [LEN_W-1:0]         max_len;
+    logic signed [OFS_W-1:0]  latency;
+    logic signed [OFS_W-1:0]  asym;
+  } port_cfg_t;
+
+  typedef struct packed {
+    logic [4:0]   kp_shift;
+    logic [4:0]   ki_shift;
+    logic [15:0]  resid_thresh;
+    logic [19:0]  settle;
+  } trk_cfg_t;
+
+  typedef struct packed {
+    logic [RATE_W-1:0]  rate;
+    logic [RATE_W-1:0]  nominal;
+    logic [31:0]        rate_limit;
+    logic [NS_W-1:0]    period;
+    logic [NS_W-1:0]    pps_width;
+    logic [15:0]        delay_step;
+  } tod_cfg_t;
+
+  // reset values of the register block
+  localparam lane_cfg_t LANE_CFG_DEFAULT = '{
+    lock_good:   8'd64,
+    lock_bad:    8'd16,
+    lock_window: 10'd64
+  };
+
+  localparam trk_cfg_t TRK_CFG_DEFAULT = '{
+    kp_shift:     5'd8,
+    ki_shift:     5'd16,
+    resid_thresh: 16'd13107,
+    settle:       20'd32768
+  };
+
+  localparam tod_cfg_t TOD_CFG_DEFAULT = '{
+    rate:       RATE_NOMINAL,
+    nominal:    RATE_NOMINAL,
+    rate_limit: 32'd191219414,
+    period:     30'd1_000_000_000,
+    pps_width:  30'd100_000,
+    delay_step: 16'd655
+  };
+
+  // ==========================================================================
+  // Status and events toward the register block
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [LANES-1:0][SLOTS-1:0]                blk_lock;
+    logic [LANES-1:0][SLOTS-1:0][HCNT_W-1:0]    hdr_err;
+    ml_map_t [LANES-1:0]                        map;
+    logic                                       aligned;
+    logic [PCS_LANES-1:0][DEPTH_W-1:0]          skew;
+    logic [LANES-1:0]                           trk_acquired;
+    logic [LANES-1:0]                           trk_degraded;
+    logic                                       offsets_valid;
+    logic [PCS_LANES-1:0][OFS_W-1:0]            offset;
+  } port_stat_t;
+
+  typedef struct packed {
+    logic [LANES-1:0][SLOTS-1:0] mismatch;
+    logic [LANES-1:0]            gray_jump;
+    logic                        port_fault;
+    logic                        blk_err;
+    logic                        frame;
+    logic                        frame_err;
+    logic                        drop;
+    logic                        cancel;
+    logic                        trunc;
+    logic                        resync;
+    logic                        perr;
+    logic                        stamp_invalid;
+  } port_evt_t;
+
+  // ==========================================================================
+  // Bus structs
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [AXIL_ADDR_W-1:0] awaddr;
+    logic [2:0]             awprot;
+    logic                   awvalid;
+    logic [31:0]            wdata;
+    logic [3:0]             wstrb;
+    logic                   wvalid;
+    logic                   bready;
+    logic [AXIL_ADDR_W-1:0] araddr;
+    logic [2:0]             arprot;
+    logic                   arvalid;
+    logic                   rready;
+  } axil_req_t;
+
+  typedef struct packed {
+    logic                   awready;
+    logic                   wready;
+    logic [1:0]             bresp;
+    logic                   bvalid;
+    logic                   arready;
+    logic [31:0]            rdata;
+    logic [1:0]             rresp;
+    logic                   rvalid;
+  } axil_rsp_t;
+
+  typedef struct packed {
+    logic [13:0]        rsvd;
+    logic               trunc;
+    logic               err;
+    status_e            status;
+    logic [EPOCH_W-1:0] epoch;
+    logic [SEC_W-1:0]   sec;
+    logic [NS_W-1:0]    ns;
+    logic [FRAC_W-1:0]  frac;
+  } tuser_t;
+
+  typedef struct packed {
+    logic [AXIS_DATA_W-1:0] tdata;
+    logic [AXIS_KEEP_W-1:0] tkeep;
+    logic                   tlast;
+    tuser_t                 tuser;
+    logic                   tvalid;
+  } axis_req_t;
+
+  typedef struct packed {
+    logic tready;
+  } axis_rsp_t;
+
+endpackage

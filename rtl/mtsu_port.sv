@@ -1,0 +1,238 @@
+// ============================================================================
+// mtsu_port.sv : one 100GBASE-R receive port
+// ============================================================================
+
+module mtsu_port
+  import mtsu_pkg::*;
+#(
+  parameter cfg_t CFG        = CFG_DEFAULT,
+  parameter type  axis_req_t = mtsu_pkg::axis_req_t,
+  parameter type  axis_rsp_t = mtsu_pkg::axis_rsp_t
+) (
+  input  logic                        clk,
+  input  logic                        rst_n,
+
+  input  logic [LANES-1:0]            lane_clk,
+  input  logic [LANES-1:0]            lane_rst_n,
+  input  logic [LANES-1:0]            lane_valid,
+  input  logic [LANES-1:0][SER_W-1:0] lane_data,
+
+  input  lane_cfg_t                   lane_cfg,
+  input  marker_cfg_t                 marker_cfg,
+  input  trk_cfg_t                    trk_cfg,
+  input  port_cfg_t                   port_cfg,
+
+  input  tod_t                        tod,
+  input  logic [RATE_W-1:0]           rate,
+  output logic                        zstep_req,
+
+  output axis_req_t                   axis_req,
+  input  axis_rsp_t                   axis_rsp,
+
+  output port_stat_t                  stat,
+  output port_evt_t                   evt
+);
+
+  // ==========================================================================
+  // Lane front ends, marker lock and trackers
+  // ==========================================================================
+
+  logic [LANES-1:0][CYCLE_W-1:0]       lane_gray;
+  logic [LANES-1:0]                    rx_valid;
+  lane_blk_t [LANES-1:0]               rx_blk;
+  logic [LANES-1:0][SLOTS-1:0]         blk_lock;
+
+  logic [LANES-1:0]                    ml_valid;
+  ml_blk_t [LANES-1:0]                 ml_blk;
+  ml_map_t [LANES-1:0]                 ml_map;
+  logic [LANES-1:0][PCS_LANES-1:0]     ml_held;
+  logic [LANES-1:0]                    ml_marker_seen;
+  logic [PCS_LANES-1:0]                port_held;
+  logic                                round_open;
+
+  trk_t [LANES-1:0]                    trk;
+  logic [LANES-1:0]                    trk_reacq;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    mtsu_lane_rx #(
+      .CFG (CFG)
+    ) u_lane_rx (
+      .lane_clk   (lane_clk[l]),
+      .lane_rst_n (lane_rst_n[l]),
+      .lane_valid (lane_valid[l]),
+      .lane_data  (lane_data[l]),
+      .lane_gray  (lane_gray[l]),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lane_cfg   (lane_cfg),
+      .blk_valid  (rx_valid[l]),
+      .blk        (rx_blk[l]),
+      .blk_lock   (blk_lock[l]),
+      .hdr_err    (stat.hdr_err[l])
+    );
+
+    mtsu_marker_lock #(
+      .CFG (CFG)
+    ) u_marker_lock (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .marker_cfg  (marker_cfg),
+      .in_valid    (rx_valid[l]),
+      .in_blk      (rx_blk[l]),
+      .blk_lock    (blk_lock[l]),
+      .port_held   (port_held),
+      .round_open  (round_open),
+      .out_valid   (ml_valid[l]),
+      .out_blk     (ml_blk[l]),
+      .map         (ml_map[l]),
+      .held        (ml_held[l]),
+      .marker_seen (ml_marker_seen[l]),
+      .mismatch    (evt.mismatch[l])
+    );
+
+    mtsu_lane_tracker u_tracker (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .trk_cfg   (trk_cfg),
+      .tb        (tod.tb),
+      .rate      (rate),
+      .lane_gray (lane_gray[l]),
+      .trk       (trk[l]),
+      .reacq     (trk_reacq[l]),
+      .gray_jump (evt.gray_jump[l])
+    );
+
+    assign stat.trk_acquired[l] = trk[l].acquired;
+    assign stat.trk_degraded[l] = trk[l].degraded;
+  end
+
+  always_comb begin
+    port_held = '0;
+    for (int l = 0; l < LANES; l++) begin
+      port_held |= ml_held[l];
+    end
+  end
+
+  mtsu_marker_round #(
+    .CFG (CFG)
+  ) u_marker_round (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .marker_seen (ml_marker_seen),
+    .round_open  (round_open)
+  );
+
+  assign stat.blk_lock = blk_lock;
+  assign stat.map      = ml_map;
+
+  // ==========================================================================
+  // Deskew and decode
+  // ==========================================================================
+
+  logic        dsk_valid;
+  logic        dsk_ready;
+  dsk_word_t   dsk_word;
+  logic        aligned;
+  logic        port_fault;
+  logic        dsk_perr;
+
+  mtsu_deskew #(
+    .CFG (CFG)
+  ) u_deskew (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (port_cfg.enable),
+    .in_valid  (ml_valid),
+    .in_blk    (ml_blk),
+    .map       (ml_map),
+    .out_valid (dsk_valid),
+    .out_ready (dsk_ready),
+    .out_word  (dsk_word),
+    .aligned   (aligned),
+    .fault     (port_fault),
+    .perr      (dsk_perr),
+    .skew      (stat.skew)
+  );
+
+  assign stat.aligned    = aligned;
+  assign evt.port_fault  = port_fault;
+
+  logic        start_valid;
+  start_rec_t  start_rec;
+  logic        mrk_valid;
+  mrk_word_t   mrk_word;
+  logic        dec_valid;
+  dec_word_t   dec_word;
+  logic        fo_perr;
+
+  mtsu_pcs_decode u_decode (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (dsk_valid),
+    .in_ready    (dsk_ready),
+    .in_word     (dsk_word),
+    .aligned     (aligned),
+    .fault       (port_fault),
+    .start_valid (start_valid),
+    .start       (start_rec),
+    .mrk_valid   (mrk_valid),
+    .mrk         (mrk_word),
+    .out_valid   (dec_valid),
+    .out         (dec_word),
+    .blk_err     (evt.blk_err),
+    .cancel      (evt.cancel)
+  );
+
+  // ==========================================================================
+  // Stamp calculator and frame output
+  // ==========================================================================
+
+  logic    stamp_valid;
+  stamp_t  stamp;
+
+  mtsu_stamp u_stamp (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .port_cfg      (port_cfg),
+    .tod           (tod),
+    .trk           (trk),
+    .trk_reacq     (trk_reacq),
+    .aligned       (aligned),
+    .fault         (port_fault),
+    .start_valid   (start_valid),
+    .start         (start_rec),
+    .mrk_valid     (mrk_valid),
+    .mrk           (mrk_word),
+    .stamp_valid   (stamp_valid),
+    .stamp         (stamp),
+    .zstep_req     (zstep_req),
+    .offsets_valid (stat.offsets_valid),
+    .offset        (stat.offset),
+    .stamp_invalid (evt.stamp_invalid)
+  );
+
+  mtsu_frame_out #(
+    .CFG        (CFG),
+    .axis_req_t (axis_req_t),
+    .axis_rsp_t (axis_rsp_t)
+  ) u_frame_out (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .max_len     (port_cfg.max_len),
+    .in_valid    (dec_valid),
+    .in          (dec_word),
+    .stamp_valid (stamp_valid),
+    .stamp       (stamp),
+    .axis_req    (axis_req),
+    .axis_rsp    (axis_rsp),
+    .frame       (evt.frame),
+    .frame_err   (evt.frame_err),
+    .drop        (evt.drop),
+    .trunc       (evt.trunc),
+    .resync      (evt.resync),
+    .perr        (fo_perr)
+  );
+
+  assign evt.perr = dsk_perr | fo_perr;
+
+endmodule
