@@ -1,0 +1,462 @@
+// ============================================================================
+// tb_marker_lock.sv : marker lock engines and round window
+// ============================================================================
+
+`timescale 1ns / 1fs
+
+module tb_marker_lock;
+  import mtsu_pkg::*;
+
+  localparam int INTERVAL = 256;
+  localparam int MARKER_BASE = 100;
+  localparam int LATENCY = 4;
+  localparam int FAULT_LEN = 1000;
+  localparam int WATCHDOG = 200_000;
+  localparam int VALID_PCT = 70;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #0.87 clk = !clk;
+
+  marker_cfg_t                                marker_cfg;
+  logic        [    LANES-1:0]                in_valid;
+  lane_blk_t   [    LANES-1:0]                in_blk;
+  logic        [    LANES-1:0][    SLOTS-1:0] blk_lock;
+  logic        [PCS_LANES-1:0]                port_held;
+  logic                                       round_open;
+  logic        [    LANES-1:0]                out_valid;
+  ml_blk_t     [    LANES-1:0]                out_blk;
+  ml_map_t     [    LANES-1:0]                map;
+  logic        [    LANES-1:0][PCS_LANES-1:0] held;
+  logic        [    LANES-1:0]                marker_seen;
+  logic        [    LANES-1:0][    SLOTS-1:0] mismatch;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    mtsu_marker_lock u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .marker_cfg (marker_cfg),
+      .in_valid   (in_valid[l]),
+      .in_blk     (in_blk[l]),
+      .blk_lock   (blk_lock[l]),
+      .port_held  (port_held),
+      .round_open (round_open),
+      .out_valid  (out_valid[l]),
+      .out_blk    (out_blk[l]),
+      .map        (map[l]),
+      .held       (held[l]),
+      .marker_seen(marker_seen[l]),
+      .mismatch   (mismatch[l])
+    );
+  end
+
+  always_comb begin
+    port_held = '0;
+    for (int l = 0; l < LANES; l++) begin
+      port_held |= held[l];
+    end
+  end
+
+  mtsu_marker_round u_round (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .marker_seen(marker_seen),
+    .round_open (round_open)
+  );
+
+  // ==========================================================================
+  // Stream model
+  // ==========================================================================
+
+  int unsigned                lane_of     [    LANES] [SLOTS];
+  int unsigned                skew        [PCS_LANES];
+  int unsigned                block_num   [PCS_LANES];
+  int unsigned                slot_ptr    [    LANES];
+  logic        [MARKER_W-1:0] table_m     [PCS_LANES];
+
+  // corruption requests per PCS lane, counted in markers
+  int unsigned                corrupt_left[PCS_LANES];
+  // lanes whose blocks are withheld (block lock lost)
+  logic        [   LANES-1:0] lane_down;
+
+  typedef struct {
+    lane_blk_t blk;
+    bit        true_marker;
+    bit        corrupted;
+  } sent_t;
+
+  sent_t sent_q[LANES][$];
+
+  function automatic block_t marker_block(input logic [MARKER_W-1:0] m, input bit corrupt);
+    block_t b;
+    b.hdr            = HDR_CTRL;
+    b.payload[23:0]  = m;
+    b.payload[31:24] = 8'($urandom);
+    b.payload[55:32] = ~m;
+    b.payload[63:56] = 8'($urandom);
+    if (corrupt) begin
+      b.payload[0] = !b.payload[0];
+    end
+    return b;
+  endfunction
+
+  function automatic block_t filler_block();
+    block_t b;
+    if ($urandom_range(0, 9) == 0) begin
+      b.hdr     = HDR_CTRL;
+      b.payload = {56'h0, BT_IDLE};
+    end else begin
+      b.hdr     = HDR_DATA;
+      b.payload = {$urandom, $urandom};
+    end
+    return b;
+  endfunction
+
+  // ==========================================================================
+  // Expected lock state, from the stimulus
+  // ==========================================================================
+
+  bit          exp_locked         [LANES][SLOTS];
+  int unsigned exp_seen           [LANES][SLOTS];
+  int unsigned exp_need           [LANES][SLOTS];
+  int unsigned exp_miss           [LANES][SLOTS];
+  int unsigned errors = 0;
+  int unsigned mismatch_count = 0;
+  int unsigned seen_count = 0;
+  int unsigned relock_count = 0;
+
+  task automatic fail(input string msg);
+    $display("ERROR: %0t %s", $time, msg);
+    errors++;
+    if (errors > 10) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  task automatic expect_restart();
+    for (int l = 0; l < LANES; l++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        exp_locked[l][s] = 0;
+        exp_seen[l][s]   = 0;
+        exp_need[l][s]   = 2;
+        exp_miss[l][s]   = 0;
+      end
+      sent_q[l].delete();
+    end
+  endtask
+
+  task automatic check_output(input int l);
+    sent_t       e;
+    int unsigned s;
+    int unsigned k;
+    bit          exp_marker;
+    bit          exp_mismatch;
+    bit          locked_before;
+
+    if (sent_q[l].size() == 0) begin
+      fail($sformatf("lane %0d: output without input", l));
+      return;
+    end
+    e = sent_q[l].pop_front();
+    s = e.blk.slot;
+    k = lane_of[l][s];
+    if ((out_blk[l].slot != e.blk.slot) || (out_blk[l].tag != e.blk.tag) ||
+        (out_blk[l].blk != e.blk.blk)) begin
+      fail($sformatf("lane %0d: block out of order", l));
+    end
+
+    locked_before = exp_locked[l][s];
+    exp_marker    = e.true_marker && (locked_before || !e.corrupted);
+    exp_mismatch  = e.true_marker && locked_before && e.corrupted;
+
+    if (out_blk[l].marker != exp_marker) begin
+      fail($sformatf(
+           "lane %0d slot %0d: marker flag %0b, expected %0b", l, s, out_blk[l].marker, exp_marker
+           ));
+    end
+    if (mismatch[l][s] != exp_mismatch) begin
+      fail($sformatf(
+           "lane %0d slot %0d: mismatch %0b, expected %0b", l, s, mismatch[l][s], exp_mismatch));
+    end
+    if (marker_seen[l] != (e.true_marker && locked_before)) begin
+      fail($sformatf("lane %0d slot %0d: marker_seen %0b", l, s, marker_seen[l]));
+    end
+    mismatch_count += int'(exp_mismatch);
+    seen_count += int'(e.true_marker && locked_before);
+
+    // lock transitions, unless block lock clears the slot at this edge
+    if (!blk_lock[l][s]) begin
+      return;
+    end else if (e.true_marker && locked_before) begin
+      if (e.corrupted) begin
+        exp_miss[l][s]++;
+        if (exp_miss[l][s] == 4) begin
+          exp_locked[l][s] = 0;
+          exp_seen[l][s]   = 0;
+          exp_need[l][s]   = 1;
+          exp_miss[l][s]   = 0;
+        end
+      end else begin
+        exp_miss[l][s] = 0;
+      end
+    end else if (e.true_marker && !e.corrupted) begin
+      exp_seen[l][s]++;
+      if (exp_seen[l][s] >= exp_need[l][s]) begin
+        exp_locked[l][s] = 1;
+        exp_miss[l][s]   = 0;
+        if (exp_need[l][s] == 1) begin
+          relock_count++;
+        end
+      end
+    end
+
+    if (exp_locked[l][s] && (map[l].lane[s] != PCS_W'(k))) begin
+      fail($sformatf("lane %0d slot %0d: locked to %0d, expected %0d", l, s, map[l].lane[s], k));
+    end
+  endtask
+
+  task automatic check_state();
+    logic [PCS_LANES-1:0] exp_held;
+    for (int l = 0; l < LANES; l++) begin
+      exp_held = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (map[l].locked[s] != exp_locked[l][s]) begin
+          fail(
+            $sformatf(
+            "lane %0d slot %0d: locked %0b, expected %0b", l, s, map[l].locked[s], exp_locked[l][s]
+            ));
+          exp_locked[l][s] = map[l].locked[s];
+        end
+        if (exp_locked[l][s]) begin
+          exp_held[lane_of[l][s]] = 1'b1;
+        end
+      end
+      if (held[l] != exp_held) begin
+        fail($sformatf("lane %0d: held %h, expected %h", l, held[l], exp_held));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Driver and monitor
+  // ==========================================================================
+
+  bit          traffic_on = 0;
+  bit          reset_req = 1;
+  bit          first_after_reset;
+  int unsigned cycle = 0;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog expired");
+    end
+
+    // monitor: outputs of the last edge, and block lock as that edge saw it
+    if (rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (out_valid[l]) begin
+          check_output(l);
+        end else if (mismatch[l] != '0 || marker_seen[l]) begin
+          fail($sformatf("lane %0d: event without a block", l));
+        end
+        for (int s = 0; s < SLOTS; s++) begin
+          if (!blk_lock[l][s]) begin
+            exp_locked[l][s] = 0;
+            exp_seen[l][s]   = 0;
+            exp_need[l][s]   = 1;
+            exp_miss[l][s]   = 0;
+          end
+        end
+      end
+      check_state();
+    end else begin
+      if ((cycle > 1) && (out_valid != '0)) begin
+        fail("output during reset");
+      end
+      expect_restart();
+    end
+
+    // driver, with a block forced into the first cycle after reset
+    first_after_reset = reset_req == 1'b0 && rst_n == 1'b0;
+    rst_n             = !reset_req;
+    in_valid          = '0;
+    if (traffic_on && (first_after_reset || ($urandom_range(0, 99) < VALID_PCT))) begin
+      for (int l = 0; l < LANES; l++) begin
+        int unsigned s;
+        int unsigned k;
+        bit          is_marker;
+        bit          corrupt;
+        lane_blk_t   b;
+
+        s           = slot_ptr[l];
+        k           = lane_of[l][s];
+        slot_ptr[l] = (s == SLOTS - 1) ? 0 : s + 1;
+        is_marker   = ((block_num[k] + INTERVAL - skew[k]) % INTERVAL) == MARKER_BASE;
+        corrupt     = 0;
+        if (is_marker && corrupt_left[k] != 0) begin
+          corrupt = 1;
+          corrupt_left[k]--;
+        end
+        b.slot        = SLOT_W'(s);
+        b.tag.cycle   = CYCLE_W'(block_num[k]);
+        b.tag.bit_ofs = BITOFS_W'(k);
+        b.blk         = is_marker ? marker_block(table_m[k], corrupt) : filler_block();
+        block_num[k]++;
+        if (!lane_down[l]) begin
+          in_valid[l] = 1'b1;
+          in_blk[l]   = b;
+          if (rst_n) begin
+            sent_q[l].push_back('{blk: b, true_marker: is_marker, corrupted: corrupt});
+          end
+        end
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      blk_lock[l] = lane_down[l] ? '0 : '1;
+    end
+  end
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  task automatic run_blocks(input int unsigned blocks);
+    int unsigned start_num;
+    start_num = block_num[0];
+    while (block_num[0] < start_num + blocks) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic expect_all_locked(input string when);
+    for (int l = 0; l < LANES; l++) begin
+      if (map[l].locked != '1) begin
+        fail($sformatf("%s: lane %0d locked %b", when, l, map[l].locked));
+      end
+    end
+    if (port_held != '1) begin
+      fail($sformatf("%s: port_held %h", when, port_held));
+    end
+  endtask
+
+  int unsigned seed;
+  int unsigned fault_lane;
+  int unsigned latest;
+  int unsigned perm       [PCS_LANES];
+
+  initial begin
+    rst_n = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+
+    // distinct table values and a random slot map
+    for (int k = 0; k < PCS_LANES; k++) begin
+      table_m[k]      = MARKER_W'({k[4:0], 19'($urandom)});
+      perm[k]         = k;
+      block_num[k]    = 0;
+      corrupt_left[k] = 0;
+    end
+    perm.shuffle();
+    for (int l = 0; l < LANES; l++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        lane_of[l][s] = perm[l*SLOTS+s];
+      end
+      slot_ptr[l] = 0;
+    end
+
+    // lane 0 carries the earliest PCS lane, physical lane 1 is faulted later
+    for (int k = 0; k < PCS_LANES; k++) begin
+      skew[k] = 3 + $urandom_range(0, 17);
+    end
+    skew[lane_of[0][0]] = 0;
+    latest              = lane_of[2][0];
+    skew[latest]        = 25;
+    fault_lane          = 1;
+
+    marker_cfg.interval = INTERVAL_W'(INTERVAL);
+    for (int k = 0; k < PCS_LANES; k++) begin
+      marker_cfg.table_m[k] = table_m[k];
+    end
+    lane_down = '0;
+    in_valid  = '0;
+    in_blk    = '0;
+    blk_lock  = '1;
+    expect_restart();
+
+    repeat (5) @(negedge clk);
+    reset_req  = 0;
+    traffic_on = 1;
+
+    // initial lock on the second marker
+    run_blocks(3 * INTERVAL);
+    expect_all_locked("initial lock");
+
+    // one corrupted marker on a locked lane
+    corrupt_left[lane_of[3][2]] = 1;
+    run_blocks(2 * INTERVAL);
+    expect_all_locked("single mismatch");
+    if (mismatch_count != 1) begin
+      fail($sformatf("mismatch count %0d after one error", mismatch_count));
+    end
+
+    // four in a row drop lock, the next good marker relocks at once
+    corrupt_left[latest] = 4;
+    run_blocks(5 * INTERVAL + INTERVAL / 2);
+    expect_all_locked("relock after mismatches");
+    if ((mismatch_count != 5) || (relock_count != 1)) begin
+      fail($sformatf(
+           "%0d mismatches and %0d relocks after four errors", mismatch_count, relock_count));
+    end
+
+    // block lock lost for a thousand blocks
+    lane_down[fault_lane] = 1'b1;
+    run_blocks(FAULT_LEN);
+    lane_down[fault_lane] = 1'b0;
+    run_blocks(INTERVAL + 30);
+    expect_all_locked("relock after lane fault");
+    if (relock_count < 6) begin
+      fail($sformatf("only %0d fast relocks", relock_count));
+    end
+
+    // reset in mid-traffic, with a block in the first cycle after it
+    run_blocks(INTERVAL / 3);
+    reset_req = 1;
+    repeat (3) @(negedge clk);
+    reset_req = 0;
+    run_blocks(3 * INTERVAL);
+    expect_all_locked("lock after reset");
+
+    // a new interval drops every lock
+    traffic_on = 0;
+    repeat (LATENCY + 1) @(negedge clk);
+    // the edge after the change clears the state, and the monitor follows
+    @(posedge clk);
+    #0.1;
+    marker_cfg.interval = INTERVAL_W'(INTERVAL + 1);
+    @(posedge clk);
+    #0.1;
+    for (int l = 0; l < LANES; l++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        exp_locked[l][s] = 0;
+      end
+    end
+    repeat (10) @(negedge clk);
+
+    $display("mismatches %0d, markers seen %0d, fast relocks %0d", mismatch_count, seen_count,
+             relock_count);
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

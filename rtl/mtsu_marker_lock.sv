@@ -1,0 +1,351 @@
+// ============================================================================
+// mtsu_marker_lock.sv : alignment marker lock for five slots
+// ============================================================================
+
+module mtsu_marker_lock
+  import mtsu_pkg::*;
+#(
+  // kept so that every lane unit takes the same parameter list
+  /* verilator lint_off UNUSEDPARAM */
+  parameter cfg_t CFG = CFG_DEFAULT
+  /* verilator lint_on UNUSEDPARAM */
+) (
+  input logic        clk,
+  input logic        rst_n,
+  input marker_cfg_t marker_cfg,
+
+  input logic                      in_valid,
+  input lane_blk_t                 in_blk,
+  input logic      [    SLOTS-1:0] blk_lock,
+  input logic      [PCS_LANES-1:0] port_held,
+  input logic                      round_open,
+
+  output logic                    out_valid,
+  output ml_blk_t                 out_blk,
+  output ml_map_t                 map,
+  output logic    [PCS_LANES-1:0] held,
+  output logic                    marker_seen,
+  output logic    [    SLOTS-1:0] mismatch
+);
+
+  localparam int MISS_W = 2;
+  localparam int MISS_MAX = 3;
+  localparam int SLOT_IDX_W = $clog2(SLOTS);
+
+  // marker payload bytes
+  localparam int M0_LSB = 0;
+  localparam int M4_LSB = 32;
+
+  // ==========================================================================
+  // Interval register
+  // ==========================================================================
+
+  // A new interval drops every lock, because the per-slot due flags were
+  // computed against the old value.
+  logic [INTERVAL_W-1:0] interval_q;
+  logic [INTERVAL_W-1:0] due_pos_q;
+  logic                  interval_change;
+
+  assign interval_change = (marker_cfg.interval != interval_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interval_q <= '0;
+      due_pos_q  <= '0;
+    end else begin
+      interval_q <= marker_cfg.interval;
+      due_pos_q  <= marker_cfg.interval - INTERVAL_W'(2);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: input register
+  // ==========================================================================
+
+  logic      s1_valid_q;
+  lane_blk_t s1_blk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_blk_q <= in_blk;
+  end
+
+  // ==========================================================================
+  // Stage 2: table compare
+  // ==========================================================================
+
+  logic                 s1_ctrl_ok;
+  logic [PCS_LANES-1:0] s1_hit;
+
+  assign s1_ctrl_ok =
+      (s1_blk_q.blk.hdr == HDR_CTRL) &&
+      (s1_blk_q.blk.payload[M4_LSB+:MARKER_W] == ~s1_blk_q.blk.payload[M0_LSB+:MARKER_W]);
+
+  always_comb begin
+    for (int k = 0; k < PCS_LANES; k++) begin
+      s1_hit[k] = s1_ctrl_ok && (s1_blk_q.blk.payload[M0_LSB+:MARKER_W] == marker_cfg.table_m[k]);
+    end
+  end
+
+  logic                      s2_valid_q;
+  lane_blk_t                 s2_blk_q;
+  logic      [PCS_LANES-1:0] s2_hit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_hit_q   <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_hit_q   <= s1_valid_q ? s1_hit : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_blk_q <= s1_blk_q;
+  end
+
+  // ==========================================================================
+  // Stage 3: lane encode
+  // ==========================================================================
+
+  logic [PCS_W-1:0] s2_hit_lane;
+
+  // lowest matching entry
+  always_comb begin
+    s2_hit_lane = '0;
+    for (int k = PCS_LANES - 1; k >= 0; k--) begin
+      if (s2_hit_q[k]) begin
+        s2_hit_lane = PCS_W'(k);
+      end
+    end
+  end
+
+  logic                  s3_valid_q;
+  lane_blk_t             s3_blk_q;
+  logic                  s3_hit_q;
+  logic      [PCS_W-1:0] s3_hit_lane_q;
+  logic                  s3_hit_free_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q    <= 1'b0;
+      s3_hit_q      <= 1'b0;
+      s3_hit_lane_q <= '0;
+      s3_hit_free_q <= 1'b0;
+    end else begin
+      s3_valid_q    <= s2_valid_q;
+      s3_hit_q      <= |s2_hit_q;
+      s3_hit_lane_q <= s2_hit_lane;
+      s3_hit_free_q <= !(|(s2_hit_q & port_held));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_blk_q <= s2_blk_q;
+  end
+
+  // ==========================================================================
+  // Stage 4: slot state
+  // ==========================================================================
+
+  logic [     SLOTS-1:0]                 locked_q;
+  logic [     SLOTS-1:0][     PCS_W-1:0] lane_q;
+  logic [     SLOTS-1:0]                 cand_q;
+  logic [     SLOTS-1:0][     PCS_W-1:0] cand_lane_q;
+  logic [     SLOTS-1:0][INTERVAL_W-1:0] pos_q;
+  logic [     SLOTS-1:0]                 due_q;
+  logic [     SLOTS-1:0][    MISS_W-1:0] miss_q;
+
+  logic [SLOT_IDX_W-1:0]                 slot;
+  logic                                  sel_locked;
+  logic                                  sel_due;
+  logic                                  sel_cand;
+  logic [     PCS_W-1:0]                 sel_lane;
+  logic [     PCS_W-1:0]                 sel_cand_lane;
+  logic                                  own_hit;
+  logic                                  cand_hit;
+  logic                                  mark;
+
+  assign slot = s3_blk_q.slot[SLOT_IDX_W-1:0];
+
+  // AND-OR select, so that a slot number past the last slot reads zero
+  always_comb begin
+    sel_locked    = 1'b0;
+    sel_due       = 1'b0;
+    sel_cand      = 1'b0;
+    sel_lane      = '0;
+    sel_cand_lane = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot == SLOT_IDX_W'(s)) begin
+        sel_locked    = sel_locked | locked_q[s];
+        sel_due       = sel_due | due_q[s];
+        sel_cand      = sel_cand | cand_q[s];
+        sel_lane      = sel_lane | lane_q[s];
+        sel_cand_lane = sel_cand_lane | cand_lane_q[s];
+      end
+    end
+  end
+
+  assign own_hit  = s3_hit_q && (s3_hit_lane_q == sel_lane);
+  assign cand_hit = s3_hit_q && sel_cand && (s3_hit_lane_q == sel_cand_lane);
+
+  // locked slots by position, the others by content
+  assign mark     = sel_locked ? sel_due : s3_hit_q;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    logic sel;
+
+    assign sel = s3_valid_q && (slot == SLOT_IDX_W'(s));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        locked_q[s]    <= 1'b0;
+        lane_q[s]      <= '0;
+        cand_q[s]      <= 1'b0;
+        cand_lane_q[s] <= '0;
+        pos_q[s]       <= '0;
+        due_q[s]       <= 1'b0;
+        miss_q[s]      <= '0;
+      end else if (!blk_lock[s] || interval_change) begin
+        locked_q[s] <= 1'b0;
+        cand_q[s]   <= 1'b0;
+        due_q[s]    <= 1'b0;
+        miss_q[s]   <= '0;
+      end else if (sel) begin
+        if (locked_q[s] && due_q[s]) begin
+          // expected marker position
+          pos_q[s] <= '0;
+          due_q[s] <= 1'b0;
+          if (own_hit) begin
+            miss_q[s] <= '0;
+          end else if (miss_q[s] == MISS_W'(MISS_MAX)) begin
+            locked_q[s] <= 1'b0;
+            miss_q[s]   <= '0;
+          end else begin
+            miss_q[s] <= miss_q[s] + 1'b1;
+          end
+        end else if (!locked_q[s] && s3_hit_q) begin
+          // marker by content
+          pos_q[s] <= '0;
+          due_q[s] <= 1'b0;
+          if ((cand_hit && due_q[s]) || (s3_hit_free_q && round_open)) begin
+            locked_q[s] <= 1'b1;
+            lane_q[s]   <= s3_hit_lane_q;
+            cand_q[s]   <= 1'b0;
+            miss_q[s]   <= '0;
+          end else begin
+            cand_q[s]      <= 1'b1;
+            cand_lane_q[s] <= s3_hit_lane_q;
+          end
+        end else begin
+          pos_q[s] <= pos_q[s] + 1'b1;
+          due_q[s] <= (pos_q[s] == due_pos_q);
+          if (due_q[s]) begin
+            cand_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid   <= 1'b0;
+      marker_seen <= 1'b0;
+      mismatch    <= '0;
+    end else begin
+      out_valid   <= s3_valid_q;
+      marker_seen <= s3_valid_q && sel_locked && sel_due;
+      for (int s = 0; s < SLOTS; s++) begin
+        mismatch[s] <= s3_valid_q && (slot == SLOT_IDX_W'(s)) && sel_locked && sel_due && !own_hit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_blk.slot   <= s3_blk_q.slot;
+    out_blk.marker <= s3_valid_q && mark;
+    out_blk.tag    <= s3_blk_q.tag;
+    out_blk.blk    <= s3_blk_q.blk;
+  end
+
+  always_comb begin
+    held = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (locked_q[s]) begin
+        held[lane_q[s]] = 1'b1;
+      end
+    end
+  end
+
+  assign map.locked = locked_q;
+  assign map.lane   = lane_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // verible-verilog-format: off
+`ifndef SYNTHESIS
+  localparam int LATENCY = 4;
+
+  a_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> int'(in_blk.slot) < SLOTS);
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
+
+  a_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> $past(in_valid, LATENCY - 1));
+
+  a_seen_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_seen |-> out_valid && out_blk.marker);
+
+  a_mismatch_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) |mismatch |-> $onehot(
+    mismatch
+  ) && marker_seen);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_check
+    a_drop_on_block_lock :
+    assert property (@(posedge clk) disable iff (!rst_n) !blk_lock[s] |=> !locked_q[s]);
+
+    a_lock_at_marker :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      locked_q[s]
+    ) |-> out_valid && out_blk.marker && (int'(out_blk.slot) == s));
+
+    a_lock_rule :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      locked_q[s]
+    ) |-> $past(
+      cand_q[s] && due_q[s] && (cand_lane_q[s] == s3_hit_lane_q)
+    ) || $past(
+      s3_hit_free_q && round_open
+    ));
+
+    a_drop_rule :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      locked_q[s]
+    ) |-> $past(
+      !blk_lock[s] || interval_change
+    ) || (mismatch[s] && ($past(
+      miss_q[s]
+    ) == MISS_W'(MISS_MAX))));
+  end
+`endif
+  // verible-verilog-format: on
+
+endmodule
