@@ -1,0 +1,1046 @@
+// ============================================================================
+// tb_regs.sv : unit testbench of the register block
+// ============================================================================
+
+`timescale 1ns / 1fs
+
+module tb;
+  import mtsu_pkg::*;
+
+  parameter int PORTS = 2;
+
+  localparam cfg_t CFG = '{ports: PORTS, deskew_depth: 64, frame_words: 512, desc_depth: 256};
+
+  localparam realtime HALF_PERIOD = 0.869565;
+  localparam int WATCHDOG = 200000;
+  localparam int COUNTERS = 34;
+  localparam int RANDOM_OPS = 3000;
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  localparam port_cfg_t PORT_CFG_RESET = '{
+      enable: 1'b0,
+      max_len: 14'd9600,
+      latency: '0,
+      asym: '0
+  };
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+  logic drv_rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  axil_req_t                req;
+  axil_rsp_t                rsp;
+  lane_cfg_t                lane_cfg;
+  marker_cfg_t              marker_cfg;
+  trk_cfg_t                 trk_cfg;
+  tod_cfg_t                 tod_cfg;
+  port_cfg_t   [ PORTS-1:0] port_cfg;
+  logic                     step_valid;
+  step_t                    step;
+  tod_t                     tod;
+  logic        [RATE_W-1:0] rate;
+  port_stat_t  [ PORTS-1:0] stat;
+  port_evt_t   [ PORTS-1:0] evt;
+  logic                     irq;
+
+  mtsu_regs #(
+      .CFG(CFG)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .axil_req  (req),
+      .axil_rsp  (rsp),
+      .lane_cfg  (lane_cfg),
+      .marker_cfg(marker_cfg),
+      .trk_cfg   (trk_cfg),
+      .tod_cfg   (tod_cfg),
+      .port_cfg  (port_cfg),
+      .step_valid(step_valid),
+      .step      (step),
+      .tod       (tod),
+      .rate      (rate),
+      .port_stat (stat),
+      .port_evt  (evt),
+      .irq       (irq)
+  );
+
+  int cyc;
+  int errors;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) begin
+      $fatal(1, "watchdog: test hung at cycle %0d", cyc);
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cyc, msg);
+  endtask
+
+  // ==========================================================================
+  // Register map model
+  // ==========================================================================
+
+  typedef enum int {
+    K_UNMAPPED,
+    K_CONST,
+    K_RW,
+    K_STAGE,
+    K_APPLY,
+    K_IRQ_STATUS,
+    K_APPLIED_LO,
+    K_APPLIED_HI,
+    K_SNAP_NS,
+    K_SNAP,
+    K_STEP_CTRL,
+    K_LIVE,
+    K_COUNTER
+  } kind_e;
+
+  function automatic int page_of(input int addr);
+    return addr >> 12;
+  endfunction
+
+  function automatic int ofs_of(input int addr);
+    return addr & 32'hffc;
+  endfunction
+
+  function automatic kind_e kind(input int addr);
+    int page = page_of(addr);
+    int ofs = ofs_of(addr);
+    if (page == 0) begin
+      case (ofs)
+        'h000, 'h004, 'h008, 'h00c: return K_CONST;
+        'h010: return K_IRQ_STATUS;
+        'h014, 'h020, 'h024, 'h030, 'h034, 'h050, 'h054, 'h058, 'h05c, 'h090, 'h094, 'h098:
+        return K_RW;
+        'h040, 'h048: return K_STAGE;
+        'h044, 'h04c: return K_APPLY;
+        'h060: return K_APPLIED_LO;
+        'h064: return K_APPLIED_HI;
+        'h070: return K_SNAP_NS;
+        'h074, 'h078, 'h07c, 'h080, 'h084: return K_SNAP;
+        'h09c: return K_STEP_CTRL;
+        default: return (ofs >= 'h100 && ofs <= 'h14c) ? K_RW : K_UNMAPPED;
+      endcase
+    end
+    if (page > PORTS) return K_UNMAPPED;
+    if (ofs <= 'h00c) return K_RW;
+    if (ofs inside {'h020, 'h024, 'h028}) return K_LIVE;
+    if (ofs >= 'h030 && ofs <= 'h03c) return K_LIVE;
+    if (ofs >= 'h040 && ofs <= 'h050) return K_LIVE;
+    if (ofs >= 'h080 && ofs <= 'h0cc) return K_LIVE;
+    if (ofs >= 'h100 && ofs <= 'h14c) return K_LIVE;
+    if (ofs >= 'h180 && ofs <= 'h1cc) return K_COUNTER;
+    if (ofs >= 'h200 && ofs <= 'h20c) return K_COUNTER;
+    if (ofs >= 'h240 && ofs <= 'h264) return K_COUNTER;
+    return K_UNMAPPED;
+  endfunction
+
+  function automatic logic [31:0] irq_built();
+    logic [31:0] mask = '0;
+    for (int p = 0; p < PORTS; p++) mask[8*p+:5] = '1;
+    return mask;
+  endfunction
+
+  function automatic logic [31:0] rw_mask(input int addr);
+    int ofs = ofs_of(addr);
+    if (page_of(addr) != 0) begin
+      case (ofs)
+        'h000:   return 32'h1;
+        'h004:   return 32'h3fff;
+        default: return 32'hffff_ffff;
+      endcase
+    end
+    case (ofs)
+      'h014: return irq_built();
+      'h020: return 32'h03ff_ffff;
+      'h024: return 32'h0000_ffff;
+      'h030: return 32'hffff_1f1f;
+      'h034: return 32'h000f_ffff;
+      'h040, 'h048, 'h050, 'h094: return 32'hffff_ffff;
+      'h044, 'h04c: return 32'h0000_0fff;
+      'h054, 'h058, 'h090: return 32'h3fff_ffff;
+      'h05c, 'h098: return 32'h0000_ffff;
+      default: return 32'h00ff_ffff;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] reset_value(input int addr);
+    int ofs = ofs_of(addr);
+    if (page_of(addr) != 0) return (ofs == 'h004) ? 32'h2580 : 32'h0;
+    case (ofs)
+      'h000: return 32'h4d54_5355;
+      'h004: return 32'h0001_0000;
+      'h008: return (64 << 8) | PORTS;
+      'h00c: return (256 << 16) | 512;
+      'h020: return 32'h0040_1040;
+      'h024: return 32'h0000_4000;
+      'h030: return 32'h199a_1409;
+      'h034: return 32'h0000_4000;
+      'h040, 'h048: return 32'h37a6_f4df;
+      'h044, 'h04c: return 32'h0000_01bd;
+      'h050: return 32'h0b65_c6d6;
+      'h054: return 32'h3b9a_ca00;
+      'h058: return 32'h0001_86a0;
+      'h05c: return 32'h0000_028f;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] strb_mask(input logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // every mapped address, for the reset checks
+  int all_addr[$];
+  int rw_addr [$];
+
+  function automatic void build_address_lists();
+    all_addr.delete();
+    rw_addr.delete();
+    for (int page = 0; page <= MAX_PORTS; page++) begin
+      for (int ofs = 0; ofs < 'h300; ofs += 4) begin
+        int a = (page << 12) | ofs;
+        if (kind(a) != K_UNMAPPED) all_addr.push_back(a);
+        if (kind(a) inside {K_RW, K_STAGE, K_APPLY}) rw_addr.push_back(a);
+      end
+    end
+  endfunction
+
+  // model state
+  logic        [31:0] mdl           [int];
+  logic        [31:0] stage_rate;
+  logic        [31:0] stage_nominal;
+  logic        [31:0] irq_status;
+  tod_t               snap_mdl;
+  logic        [11:0] applied_mdl;
+  int unsigned        cnt           [PORTS][COUNTERS];
+
+  function automatic void model_reset();
+    mdl.delete();
+    foreach (all_addr[i]) mdl[all_addr[i]] = reset_value(all_addr[i]);
+    stage_rate    = 32'h37a6_f4df;
+    stage_nominal = 32'h37a6_f4df;
+    irq_status    = '0;
+    snap_mdl      = '0;
+    applied_mdl   = '0;
+    foreach (cnt[p, c]) cnt[p][c] = 0;
+  endfunction
+
+  function automatic int group_of(input int addr);
+    int ofs = ofs_of(addr);
+    if (page_of(addr) == 0 && ofs inside {'h040, 'h044}) return 'h040;
+    if (page_of(addr) == 0 && ofs inside {'h048, 'h04c}) return 'h048;
+    return addr & 32'hfffc;
+  endfunction
+
+  function automatic void model_write(input int addr, input logic [31:0] data,
+                                      input logic [3:0] strb);
+    logic [31:0] m = strb_mask(strb);
+    int          a = addr & 32'hfffc;
+    case (kind(
+        a
+    ))
+      K_RW: mdl[a] = (mdl[a] & ~(m & rw_mask(a))) | (data & m & rw_mask(a));
+      K_STAGE: begin
+        if (ofs_of(a) == 'h040) stage_rate = (stage_rate & ~m) | (data & m);
+        else stage_nominal = (stage_nominal & ~m) | (data & m);
+      end
+      K_APPLY: begin
+        mdl[a]   = ((mdl[a] & ~m) | (data & m)) & 32'hfff;
+        mdl[a-4] = (ofs_of(a) == 'h044) ? stage_rate : stage_nominal;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic int counter_index(input int ofs);
+    if (ofs >= 'h240) return 24 + (ofs - 'h240) / 4;
+    if (ofs >= 'h200) return 20 + (ofs - 'h200) / 4;
+    return (ofs - 'h180) / 4;
+  endfunction
+
+  // live status as the document lays it out
+  function automatic logic [31:0] live_value(input int addr);
+    int                p = page_of(addr) - 1;
+    int                ofs = ofs_of(addr);
+    port_stat_t        s = stat[p];
+    logic       [31:0] v = '0;
+    if (ofs == 'h020) begin
+      v[0] = s.aligned;
+      v[1] = s.offsets_valid;
+      for (int l = 0; l < 4; l++) begin
+        v[4+l] = s.trk_acquired[l];
+        v[8+l] = s.trk_degraded[l];
+      end
+    end else if (ofs == 'h024) begin
+      for (int l = 0; l < 4; l++) for (int k = 0; k < 5; k++) v[5*l+k] = s.blk_lock[l][k];
+    end else if (ofs == 'h028) begin
+      for (int l = 0; l < 4; l++) for (int k = 0; k < 5; k++) v[5*l+k] = s.map[l].locked[k];
+    end else if (ofs >= 'h030 && ofs <= 'h03c) begin
+      for (int k = 0; k < 5; k++) v[5*k+:5] = s.map[(ofs-'h030)/4].lane[k];
+    end else if (ofs >= 'h040 && ofs <= 'h050) begin
+      for (int m = 0; m < 4; m++) v[8*m+:8] = s.skew[4*((ofs-'h040)/4)+m];
+    end else if (ofs >= 'h080 && ofs <= 'h0cc) begin
+      v = s.offset[(ofs-'h080)/4];
+    end else begin
+      int i = (ofs - 'h100) / 4;
+      v = {16'h0, s.hdr_err[i/5][i%5]};
+    end
+    return v;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus of the status, event and time inputs
+  // ==========================================================================
+
+  bit                 evt_random;
+  bit                 stat_random;
+  int unsigned        evt_rate = 24;
+  longint             tod_k;
+  logic        [15:0] tod_epoch;
+  longint             tod_sec_ofs;
+  int                 step_seen;
+
+  function automatic tod_t make_tod(input longint k, input logic [15:0] epoch,
+                                    input longint sec_ofs);
+    tod_t t;
+    t.tb    = {k[47:0], k[15:0] ^ 16'h5a5a};
+    t.sec   = 48'(k * 3 + 5 + sec_ofs);
+    t.ns    = 30'(k * 7);
+    t.frac  = k[15:0] ^ 16'hc3c3;
+    t.epoch = epoch;
+    return t;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tod_k       <= 0;
+      tod_epoch   <= '0;
+      tod_sec_ofs <= 0;
+      tod         <= '0;
+      rate        <= RATE_NOMINAL;
+    end else begin
+      tod_k <= tod_k + 1;
+      if (step_valid) begin
+        tod_epoch <= tod_epoch + 1'b1;
+        tod_sec_ofs <= tod_sec_ofs + (step.neg ? -longint'(step.sec) : longint'(step.sec));
+        tod <= make_tod(
+            tod_k + 1,
+            tod_epoch + 1'b1,
+            tod_sec_ofs + (step.neg ? -longint'(step.sec) : longint'(step.sec))
+        );
+      end else begin
+        tod <= make_tod(tod_k + 1, tod_epoch, tod_sec_ofs);
+      end
+      if ($urandom_range(15) == 0) rate <= RATE_W'({$urandom, $urandom});
+    end
+  end
+
+  // directed tests drive evt themselves while evt_random is clear
+  bit         evt_was_random;
+  port_evt_t  evt_draw;
+  port_stat_t stat_draw;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (evt_random) begin
+        for (int b = 0; b < $bits(port_evt_t); b++) begin
+          evt_draw[b] = ($urandom_range(evt_rate - 1) == 0);
+        end
+        evt[p] <= evt_draw;
+      end else if (evt_was_random) begin
+        evt[p] <= '0;
+      end
+      if (stat_random && $urandom_range(7) == 0) begin
+        for (int w = 0; w < $bits(port_stat_t); w += 32) stat_draw[w+:32] = $urandom;
+        stat[p] <= stat_draw;
+      end
+    end
+    evt_was_random <= evt_random;
+  end
+
+  // ==========================================================================
+  // AXI4-Lite driver
+  // ==========================================================================
+
+  typedef struct {
+    int          addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } wr_t;
+
+  typedef struct {
+    int          addr;
+    logic [31:0] data;
+    logic [1:0]  resp;
+    bit          check;
+    bit          defer;
+  } rd_exp_t;
+
+  wr_t wr_list[$];
+  int  rd_list[$];
+  int aw_idx, w_idx, b_idx, ar_idx, r_idx;
+  int aw_done, w_done, wr_done;
+  int      gap_max;
+  int      stall_max;
+  int      wr_open   [int];
+  rd_exp_t rd_exp    [$];
+  int last_aw_cyc, last_w_cyc, last_ar_cyc;
+  logic [ 1:0] last_bresp;
+  logic [31:0] last_rdata;
+  logic [ 1:0] last_rresp;
+
+  function automatic int gap();
+    return (gap_max == 0) ? 0 : $urandom_range(gap_max);
+  endfunction
+
+  function automatic void driver_reset();
+    wr_list.delete();
+    rd_list.delete();
+    rd_exp.delete();
+    wr_open.delete();
+    aw_idx  = 0;
+    w_idx   = 0;
+    b_idx   = 0;
+    ar_idx  = 0;
+    r_idx   = 0;
+    aw_done = 0;
+    w_done  = 0;
+    wr_done = 0;
+  endfunction
+
+  // address, data and read address channels
+  int aw_next;
+  int w_next;
+  int ar_next;
+
+  always @(posedge clk or negedge drv_rst_n) begin
+    if (!drv_rst_n) begin
+      req.awvalid <= 1'b0;
+      req.wvalid  <= 1'b0;
+      req.arvalid <= 1'b0;
+      req.awaddr  <= '0;
+      req.awprot  <= '0;
+      req.wdata   <= '0;
+      req.wstrb   <= '0;
+      req.araddr  <= '0;
+      req.arprot  <= '0;
+    end else begin
+      aw_next = aw_idx;
+      w_next  = w_idx;
+      ar_next = ar_idx;
+      if (req.awvalid && rsp.awready) begin
+        aw_next     = aw_idx + 1;
+        last_aw_cyc = cyc;
+      end
+      if (req.wvalid && rsp.wready) begin
+        w_next     = w_idx + 1;
+        last_w_cyc = cyc;
+      end
+      if (req.arvalid && rsp.arready) begin
+        ar_next     = ar_idx + 1;
+        last_ar_cyc = cyc;
+      end
+      aw_idx = aw_next;
+      w_idx  = w_next;
+      ar_idx = ar_next;
+
+      if (req.awvalid && !rsp.awready) begin
+      end else if (aw_idx < wr_list.size() && gap() == 0) begin
+        req.awvalid <= 1'b1;
+        req.awaddr  <= 16'(wr_list[aw_idx].addr);
+        req.awprot  <= 3'($urandom);
+      end else begin
+        req.awvalid <= 1'b0;
+      end
+
+      if (req.wvalid && !rsp.wready) begin
+      end else if (w_idx < wr_list.size() && gap() == 0) begin
+        req.wvalid <= 1'b1;
+        req.wdata  <= wr_list[w_idx].data;
+        req.wstrb  <= wr_list[w_idx].strb;
+      end else begin
+        req.wvalid <= 1'b0;
+      end
+
+      if (req.arvalid && !rsp.arready) begin
+      end else if (ar_idx < rd_list.size() && gap() == 0) begin
+        req.arvalid <= 1'b1;
+        req.araddr  <= 16'(rd_list[ar_idx]);
+        req.arprot  <= 3'($urandom);
+      end else begin
+        req.arvalid <= 1'b0;
+      end
+    end
+  end
+
+  // response channels
+  always @(posedge clk or negedge drv_rst_n) begin
+    if (!drv_rst_n) begin
+      req.bready <= 1'b0;
+      req.rready <= 1'b0;
+    end else begin
+      req.bready <= (stall_max == 0) || ($urandom_range(stall_max) == 0);
+      req.rready <= (stall_max == 0) || ($urandom_range(stall_max) == 0);
+    end
+  end
+
+  // ==========================================================================
+  // Monitor and checks
+  // ==========================================================================
+
+  function automatic logic [1:0] expected_bresp(input int addr);
+    return (kind(addr) == K_UNMAPPED) ? SLVERR : OKAY;
+  endfunction
+
+  function automatic rd_exp_t expect_read(input int addr);
+    rd_exp_t e;
+    int      a = addr & 32'hfffc;
+    int      p = page_of(a) - 1;
+    e.addr  = addr;
+    e.data  = '0;
+    e.resp  = OKAY;
+    e.check = 1'b1;
+    e.defer = 1'b0;
+    case (kind(
+        a
+    ))
+      K_UNMAPPED: e.resp = SLVERR;
+      K_CONST, K_RW, K_STAGE, K_APPLY: begin
+        e.data  = mdl[a];
+        e.check = !wr_open.exists(group_of(a)) || wr_open[group_of(a)] == 0;
+      end
+      K_IRQ_STATUS: e.data = irq_status;
+      K_APPLIED_LO, K_APPLIED_HI, K_LIVE, K_STEP_CTRL: e.defer = 1'b1;
+      K_SNAP_NS: begin
+        snap_mdl = tod;
+        e.data   = 32'(snap_mdl.ns);
+      end
+      K_SNAP: begin
+        case (ofs_of(
+            a
+        ))
+          'h074:   e.data = {snap_mdl.epoch, snap_mdl.frac};
+          'h078:   e.data = snap_mdl.sec[31:0];
+          'h07c:   e.data = 32'(snap_mdl.sec[47:32]);
+          'h080:   e.data = snap_mdl.tb[31:0];
+          default: e.data = snap_mdl.tb[63:32];
+        endcase
+      end
+      K_COUNTER: e.data = cnt[p][counter_index(ofs_of(a))];
+      default: ;
+    endcase
+    return e;
+  endfunction
+
+  // deferred values are those sampled in the cycle after the handshake
+  int                     defer_idx;
+  int                     defer_addr;
+  wr_t                    b_item;
+  rd_exp_t                r_item;
+  logic    [COUNTERS-1:0] evt_vec;
+  int                     last_step_cyc;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      defer_idx = -1;
+    end else begin
+      // deferred sample of the previous read
+      if (defer_idx >= 0) begin
+        defer_addr = rd_exp[defer_idx].addr & 32'hfffc;
+        case (kind(
+            defer_addr
+        ))
+          K_APPLIED_LO: begin
+            rd_exp[defer_idx].data = rate[31:0];
+            applied_mdl = rate[43:32];
+          end
+          K_APPLIED_HI: rd_exp[defer_idx].data = 32'(applied_mdl);
+          K_LIVE: rd_exp[defer_idx].data = live_value(defer_addr);
+          default: rd_exp[defer_idx].check = 1'b0;
+        endcase
+        defer_idx = -1;
+      end
+
+      // read accepted in this cycle
+      if (req.arvalid && rsp.arready) begin
+        rd_exp.push_back(expect_read(int'(req.araddr)));
+        if (rd_exp[$].defer) defer_idx = rd_exp.size() - 1;
+      end
+
+      // A clear takes effect with the later of its two handshakes, ahead of
+      // the events of the same cycle, which the document lets win.
+      if (req.awvalid && rsp.awready) aw_done++;
+      if (req.wvalid && rsp.wready) w_done++;
+      while (wr_done < aw_done && wr_done < w_done) begin
+        if (kind(wr_list[wr_done].addr) == K_IRQ_STATUS) begin
+          irq_status &= ~(wr_list[wr_done].data & strb_mask(wr_list[wr_done].strb));
+        end
+        wr_done++;
+      end
+
+      // events of this cycle count after the handshake above
+      for (int p = 0; p < PORTS; p++) begin
+        evt_vec = {
+          evt[p].stamp_invalid,
+          evt[p].perr,
+          evt[p].resync,
+          evt[p].trunc,
+          evt[p].cancel,
+          evt[p].drop,
+          evt[p].frame_err,
+          evt[p].frame,
+          evt[p].blk_err,
+          evt[p].port_fault,
+          evt[p].gray_jump,
+          evt[p].mismatch
+        };
+        for (int c = 0; c < COUNTERS; c++) if (evt_vec[c]) cnt[p][c]++;
+        if (evt[p].port_fault) irq_status[8*p+0] = 1'b1;
+        if (evt[p].drop) irq_status[8*p+1] = 1'b1;
+        if (evt[p].perr) irq_status[8*p+2] = 1'b1;
+        if (|evt[p].gray_jump) irq_status[8*p+3] = 1'b1;
+        if (evt[p].resync) irq_status[8*p+4] = 1'b1;
+      end
+
+      // write response
+      if (rsp.bvalid && req.bready) begin
+        b_item     = wr_list[b_idx];
+        last_bresp = rsp.bresp;
+        if (kind(b_item.addr) != K_STEP_CTRL && rsp.bresp !== expected_bresp(b_item.addr)) begin
+          fail($sformatf("BRESP %0d for write to 0x%04x", rsp.bresp, b_item.addr));
+        end
+        if (rsp.bresp === OKAY) model_write(b_item.addr, b_item.data, b_item.strb);
+        wr_open[group_of(b_item.addr)]--;
+        b_idx++;
+      end
+
+      // read response
+      if (rsp.rvalid && req.rready) begin
+        r_item = rd_exp.pop_front();
+        if (defer_idx > 0) defer_idx--;
+        last_rdata = rsp.rdata;
+        last_rresp = rsp.rresp;
+        if (rsp.rresp !== r_item.resp) begin
+          fail($sformatf("RRESP %0d for read of 0x%04x", rsp.rresp, r_item.addr));
+        end
+        if (r_item.check && rsp.rdata !== r_item.data) begin
+          fail($sformatf(
+               "read 0x%04x returned 0x%08x, expected 0x%08x", r_item.addr, rsp.rdata, r_item.data
+               ));
+        end
+        r_idx++;
+      end
+
+      if (step_valid) begin
+        step_seen++;
+        last_step_cyc = cyc;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Test steps
+  // ==========================================================================
+
+  task automatic post_write(input int addr, input logic [31:0] data, input logic [3:0] strb = 4'hf);
+    wr_t w;
+    w.addr = addr;
+    w.data = data;
+    w.strb = strb;
+    wr_list.push_back(w);
+    if (!wr_open.exists(group_of(addr))) wr_open[group_of(addr)] = 0;
+    wr_open[group_of(addr)]++;
+  endtask
+
+  task automatic post_read(input int addr);
+    rd_list.push_back(addr);
+  endtask
+
+  task automatic drain();
+    while (b_idx < wr_list.size() || r_idx < rd_list.size()) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic write_reg(input int addr, input logic [31:0] data);
+    post_write(addr, data);
+    drain();
+  endtask
+
+  task automatic read_reg(input int addr, output logic [31:0] data);
+    post_read(addr);
+    drain();
+    data = last_rdata;
+  endtask
+
+  task automatic reset_dut(input int cycles);
+    #(HALF_PERIOD / 3);
+    rst_n     = 1'b0;
+    drv_rst_n = 1'b0;
+    driver_reset();
+    model_reset();
+    repeat (cycles) begin
+      @(posedge clk);
+      if (rsp.awready || rsp.wready || rsp.arready || rsp.bvalid || rsp.rvalid) begin
+        fail("ready or response in reset");
+      end
+      if (step_valid || irq) fail("step or irq in reset");
+      if (lane_cfg !== LANE_CFG_DEFAULT || trk_cfg !== TRK_CFG_DEFAULT
+          || tod_cfg !== TOD_CFG_DEFAULT || marker_cfg.interval !== 16'd16384
+          || marker_cfg.table_m !== '0) begin
+        fail("configuration outputs not at reset values");
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (port_cfg[p] !== PORT_CFG_RESET) fail("port configuration not at reset value");
+      end
+    end
+  endtask
+
+  // The driver leaves reset one edge early so that its requests are valid
+  // in the first cycle in which the block is out of reset.
+  task automatic release_with_access(input int rd_addr, input int wr_addr,
+                                     input logic [31:0] wr_data);
+    int release_cyc;
+    gap_max   = 0;
+    stall_max = 0;
+    post_read(rd_addr);
+    post_write(wr_addr, wr_data);
+    @(posedge clk);
+    drv_rst_n <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    release_cyc = cyc + 1;
+    drain();
+    if (last_ar_cyc != release_cyc || last_aw_cyc != release_cyc || last_w_cyc != release_cyc) begin
+      fail($sformatf(
+           "first-cycle access not accepted at once (release %0d, ar %0d aw %0d)",
+           release_cyc,
+           last_ar_cyc,
+           last_aw_cyc
+           ));
+    end
+  endtask
+
+  task automatic check_reset_values();
+    evt_random = 1'b0;
+    foreach (all_addr[i]) begin
+      if (kind(
+              all_addr[i]
+          ) inside {K_CONST, K_RW, K_STAGE, K_APPLY, K_IRQ_STATUS, K_COUNTER, K_SNAP, K_SNAP_NS,
+                    K_LIVE, K_APPLIED_LO}) begin
+        post_read(all_addr[i]);
+      end
+    end
+    drain();
+  endtask
+
+  function automatic int avoid_side_effects(input int addr);
+    return (kind(addr) inside {K_STEP_CTRL, K_IRQ_STATUS}) ? 'h0ffc : addr;
+  endfunction
+
+  task automatic random_traffic(input int ops, input bit with_events);
+    evt_random  = with_events;
+    stat_random = 1'b1;
+    for (int i = 0; i < ops; i++) begin
+      int choice;
+      int a;
+      choice = $urandom_range(9);
+      if (choice < 4) begin
+        a = rw_addr[$urandom_range(rw_addr.size()-1)];
+        post_write(a | $urandom_range(3), $urandom, 4'($urandom));
+      end else if (choice == 4) begin
+        a = avoid_side_effects(all_addr[$urandom_range(all_addr.size()-1)]);
+        post_write(a, $urandom, 4'($urandom));
+      end else if (choice == 5) begin
+        a = ($urandom_range(15) << 12) | ($urandom_range(1023) << 2);
+        post_write(avoid_side_effects(a), $urandom);
+        post_read(($urandom_range(15) << 12) | ($urandom_range(1023) << 2));
+      end else begin
+        post_read(all_addr[$urandom_range(all_addr.size()-1)]);
+      end
+      if (i % 64 == 63) begin
+        while (wr_list.size() - b_idx > 32 || rd_list.size() - r_idx > 32) @(posedge clk);
+      end
+    end
+    drain();
+    evt_random = 1'b0;
+  endtask
+
+  // post requests at the negedge of cycle c, so they are accepted in c + 1
+  task automatic access_at(input int c, input bit do_write, input int waddr,
+                           input logic [31:0] wdata, input int rdelay, input int raddr,
+                           output int handshake_cyc);
+    gap_max   = 0;
+    stall_max = 0;
+    @(negedge clk);
+    while (cyc < c) @(negedge clk);
+    if (c >= 0 && cyc != c) fail($sformatf("access planned for cycle %0d came late", c));
+    handshake_cyc = cyc + 1;
+    if (do_write) post_write(waddr, wdata);
+    if (rdelay == 0) post_read(raddr);
+    if (rdelay > 0) begin
+      repeat (rdelay) @(negedge clk);
+      post_read(raddr);
+    end
+  endtask
+
+  // event pulse in the cycle after the next clock edge
+  task automatic pulse_event(input int port, input int source);
+    @(posedge clk);
+    case (source)
+      0: evt[port].port_fault <= 1'b1;
+      1: evt[port].drop <= 1'b1;
+      2: evt[port].perr <= 1'b1;
+      3: evt[port].gray_jump[2] <= 1'b1;
+      default: evt[port].resync <= 1'b1;
+    endcase
+    @(posedge clk);
+    evt[port] <= '0;
+  endtask
+
+  task automatic test_read_write_order();
+    int h;
+    write_reg('h1004, 32'h111);
+    access_at(-1, 1'b1, 'h1004, 32'h222, 0, 'h1004, h);
+    drain();
+    if (last_aw_cyc != h || last_w_cyc != h || last_ar_cyc != h)
+      fail("order test not in one cycle");
+    if (last_rdata !== 32'h111) fail($sformatf("same-cycle read gave 0x%08x", last_rdata));
+    access_at(-1, 1'b1, 'h1004, 32'h333, 1, 'h1004, h);
+    drain();
+    if (last_ar_cyc != h + 1) fail("order test read not one cycle later");
+    if (last_rdata !== 32'h333) fail($sformatf("next-cycle read gave 0x%08x", last_rdata));
+  endtask
+
+  task automatic test_counter_same_cycle();
+    int          h;
+    logic [31:0] count_old;
+    logic [31:0] count_new;
+    evt_random = 1'b0;
+    repeat (2) @(posedge clk);
+    read_reg('h1250, count_old);
+    access_at(-1, 1'b0, 0, 0, 0, 'h1250, h);
+    pulse_event(0, 1);
+    drain();
+    if (last_ar_cyc != h) fail("counter read not accepted in the event cycle");
+    if (last_rdata !== count_old) fail("event in the read cycle was counted");
+    read_reg('h1250, count_new);
+    if (count_new !== count_old + 1) fail("drop event not counted");
+    @(posedge clk);
+    evt[0].drop <= 1'b1;
+    access_at(-1, 1'b0, 0, 0, 0, 'h1250, h);
+    @(posedge clk);
+    evt[0].drop <= 1'b0;
+    drain();
+    if (last_rdata !== count_new + 1) fail("event one cycle before the read was not counted");
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] v;
+    int          h;
+    int          c;
+    evt_random = 1'b0;
+    repeat (2) @(posedge clk);
+    write_reg('h0010, 32'hffff_ffff);
+    write_reg('h0014, 32'hffff_ffff);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int src = 0; src < 5; src++) begin
+        @(negedge clk);
+        pulse_event(p, src);
+        @(negedge clk);
+        if (irq !== 1'b0 && p == 0 && src == 0) fail("irq one cycle count_new the event");
+        @(negedge clk);
+        if (irq !== 1'b0 && p == 0 && src == 0) fail("irq two cycles count_new the event");
+        @(negedge clk);
+        if (irq !== 1'b1) fail($sformatf("irq low three cycles count_new event %0d.%0d", p, src));
+      end
+    end
+    read_reg('h0010, v);
+    if (v !== irq_built()) fail($sformatf("IRQ_STATUS 0x%08x", v));
+
+    // mask gates the output
+    write_reg('h0014, 32'h0);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail("irq with mask clear");
+    write_reg('h0014, 32'hffff_ffff);
+    write_reg('h0010, 32'h0000_0001);
+    read_reg('h0010, v);
+    if (v !== (irq_built() & ~32'h1)) fail("W1C did not clear bit 0 only");
+    write_reg('h0010, 32'hffff_ffff);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail("irq count_new clearing all");
+
+    // event in the cycle of the later handshake wins over the clear
+    access_at(-1, 1'b1, 'h0010, 32'h2, -1, 0, h);
+    pulse_event(0, 1);
+    drain();
+    if (last_aw_cyc != h) fail("W1C not accepted in the expected cycle");
+    read_reg('h0010, v);
+    if (v[1] !== 1'b1) fail("event lost to a clear in the same cycle");
+
+    // an event one cycle earlier is cleared
+    write_reg('h0010, 32'h2);
+    @(posedge clk);
+    evt[0].drop <= 1'b1;
+    c = cyc + 1;
+    access_at(-1, 1'b1, 'h0010, 32'h2, -1, 0, h);
+    @(posedge clk);
+    evt[0].drop <= 1'b0;
+    drain();
+    if (last_aw_cyc != c + 1) fail("early-event W1C misplaced");
+    read_reg('h0010, v);
+    if (v[1] !== 1'b0) fail("event one cycle count_old the clear survived");
+  endtask
+
+  task automatic test_step();
+    int          h;
+    int          pulse;
+    int          seen;
+    logic [31:0] v;
+    write_reg('h0090, 32'd123456789);
+    write_reg('h0094, 32'h89ab_cdef);
+    write_reg('h0098, 32'h0000_0123);
+    seen = step_seen;
+    access_at(-1, 1'b1, 'h009c, 32'h3, -1, 0, h);
+    drain();
+    pulse = last_step_cyc;
+    if (pulse != h + 2) fail($sformatf("step pulse in cycle %0d, write in %0d", pulse, h));
+    if (step_seen != seen + 1) fail("step pulse count");
+    if (step !== step_t'{neg: 1'b1, sec: 48'h0123_89ab_cdef, ns: 30'd123456789}) begin
+      fail("step value");
+    end
+    if (last_bresp !== OKAY) fail("first step refused");
+    read_reg('h009c, v);
+    if (v !== 32'h8000_0002) fail($sformatf("STEP_CTRL while busy 0x%08x", v));
+
+    // last busy cycle refuses, first free cycle accepts
+    access_at(pulse + 13, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    drain();
+    if (last_bresp !== SLVERR) fail("request in the last busy cycle not refused");
+    if (step_seen != seen + 1) fail("refused request pulsed");
+    repeat (20) @(posedge clk);
+    write_reg('h0090, 32'd5);
+    if (step.ns !== 30'd123456789) fail("issued step changed by a register write");
+    access_at(-1, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    drain();
+    pulse = last_step_cyc;
+    if (last_bresp !== OKAY || step_seen != seen + 2) fail("second step missing");
+    if (step !== step_t'{neg: 1'b0, sec: 48'h0123_89ab_cdef, ns: 30'd5})
+      fail("second step value");
+    access_at(pulse + 14, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    drain();
+    if (last_bresp !== OKAY || step_seen != seen + 3) fail("request count_new busy refused");
+    read_reg('h009c, v);
+    if (v[0] !== 1'b0) fail("ISSUE reads as one");
+    repeat (20) @(posedge clk);
+  endtask
+
+  // snapshot reads in bursts, with steps in between
+  task automatic test_snapshot();
+    gap_max   = 0;
+    stall_max = 2;
+    for (int i = 0; i < 40; i++) begin
+      post_read('h0070);
+      for (int j = 0; j < 5; j++) post_read('h0074 + 4 * j);
+      if (i % 8 == 3) post_write('h009c, 32'h1);
+      repeat (8) @(posedge clk);
+    end
+    drain();
+  endtask
+
+  // ==========================================================================
+  // Main sequence
+  // ==========================================================================
+
+  initial begin
+    logic [31:0] v;
+    errors     = 0;
+    defer_idx  = -1;
+    cyc        = 0;
+    step_seen  = 0;
+    evt        = '0;
+    stat       = '0;
+    evt_random = 1'b0;
+    gap_max    = 0;
+    stall_max  = 0;
+    // reset is asserted by an edge after time zero, for two-state simulators
+    rst_n      = 1'b1;
+    drv_rst_n  = 1'b1;
+    build_address_lists();
+    model_reset();
+    driver_reset();
+
+    // reset and first-cycle access
+    reset_dut(4);
+    release_with_access('h0000, 'h1008, 32'h1234_5678);
+    $display("cycle %0d: reset values", cyc);
+    check_reset_values();
+    read_reg('h1008, v);
+    if (v !== 32'h1234_5678) fail("first-cycle write lost");
+
+    $display("cycle %0d: random traffic", cyc);
+    // register access under random order and stalls
+    gap_max   = 3;
+    stall_max = 3;
+    random_traffic(RANDOM_OPS, 1'b1);
+    gap_max   = 0;
+    stall_max = 0;
+    random_traffic(RANDOM_OPS / 2, 1'b1);
+    gap_max   = 1;
+    stall_max = 6;
+    random_traffic(RANDOM_OPS / 2, 1'b1);
+
+    // directed cases
+    $display("cycle %0d: read and write order", cyc);
+    test_read_write_order();
+    $display("cycle %0d: counter and event", cyc);
+    test_counter_same_cycle();
+    $display("cycle %0d: interrupts", cyc);
+    test_irq();
+    $display("cycle %0d: step request", cyc);
+    test_step();
+    $display("cycle %0d: snapshot", cyc);
+    test_snapshot();
+
+    $display("cycle %0d: reset in traffic", cyc);
+    // reset in mid-traffic, then access in the first cycle
+    gap_max   = 2;
+    stall_max = 2;
+    fork
+      random_traffic(RANDOM_OPS, 1'b1);
+      begin
+        repeat (300 + $urandom_range(200)) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    evt_random = 1'b0;
+    reset_dut(3);
+    release_with_access('h0070, 'h0024, 32'h0000_0400);
+    check_reset_values();
+    gap_max   = 2;
+    stall_max = 2;
+    random_traffic(RANDOM_OPS / 2, 1'b1);
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

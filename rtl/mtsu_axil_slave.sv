@@ -1,0 +1,268 @@
+// ============================================================================
+// mtsu_axil_slave.sv : AXI4-Lite slave with pipelined register access
+// ============================================================================
+
+module mtsu_axil_slave
+  import mtsu_pkg::*;
+#(
+    parameter  type axil_req_t = mtsu_pkg::axil_req_t,
+    parameter  type axil_rsp_t = mtsu_pkg::axil_rsp_t,
+    localparam int  DATA_W     = 32,
+    localparam int  STRB_W     = DATA_W / 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  axil_req_t axil_req,
+    output axil_rsp_t axil_rsp,
+
+    output logic                   wr_valid,
+    output logic [AXIL_ADDR_W-1:0] wr_addr,
+    output logic [     DATA_W-1:0] wr_data,
+    output logic [     STRB_W-1:0] wr_strb,
+    input  logic                   wr_err,
+
+    output logic                   rd_valid,
+    output logic [AXIL_ADDR_W-1:0] rd_addr,
+    input  logic                   rd_rsp_valid,
+    input  logic [     DATA_W-1:0] rd_rsp_data,
+    input  logic                   rd_rsp_err
+);
+
+  localparam int WR_DEPTH = 2;
+  localparam int RD_DEPTH = 4;
+  localparam int RESP_W = 2;
+  localparam int RD_CNT_W = $clog2(RD_DEPTH + 1);
+  localparam int WR_CNT_W = $clog2(WR_DEPTH + 1);
+
+  localparam logic [RESP_W-1:0] RESP_OKAY = 2'b00;
+  localparam logic [RESP_W-1:0] RESP_SLVERR = 2'b10;
+
+  // ==========================================================================
+  // Write address and data buffers
+  // ==========================================================================
+
+  logic                   aw_in_ready;
+  logic                   aw_out_valid;
+  logic [AXIL_ADDR_W-1:0] aw_out_addr;
+  logic                   w_in_ready;
+  logic                   w_out_valid;
+  logic [     DATA_W-1:0] w_out_data;
+  logic [     STRB_W-1:0] w_out_strb;
+  logic                   b_in_ready;
+  logic                   b_out_valid;
+  logic [     RESP_W-1:0] b_out_resp;
+  logic [   WR_CNT_W-1:0] aw_count;
+  logic [   WR_CNT_W-1:0] w_count;
+  logic [   WR_CNT_W-1:0] b_count;
+
+  mtsu_fifo #(
+      .WIDTH(AXIL_ADDR_W),
+      .DEPTH(WR_DEPTH)
+  ) u_aw_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (axil_req.awvalid),
+      .in_ready (aw_in_ready),
+      .in_data  (axil_req.awaddr),
+      .out_valid(aw_out_valid),
+      .out_ready(wr_valid),
+      .out_data (aw_out_addr),
+      .count    (aw_count)
+  );
+
+  mtsu_fifo #(
+      .WIDTH(DATA_W + STRB_W),
+      .DEPTH(WR_DEPTH)
+  ) u_w_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (axil_req.wvalid),
+      .in_ready (w_in_ready),
+      .in_data  ({axil_req.wstrb, axil_req.wdata}),
+      .out_valid(w_out_valid),
+      .out_ready(wr_valid),
+      .out_data ({w_out_strb, w_out_data}),
+      .count    (w_count)
+  );
+
+  // ==========================================================================
+  // Register write and response
+  // ==========================================================================
+
+  assign wr_valid = aw_out_valid && w_out_valid && b_in_ready;
+  assign wr_addr  = aw_out_addr;
+  assign wr_data  = w_out_data;
+  assign wr_strb  = w_out_strb;
+
+  mtsu_fifo #(
+      .WIDTH(RESP_W),
+      .DEPTH(WR_DEPTH)
+  ) u_b_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (wr_valid),
+      .in_ready (b_in_ready),
+      .in_data  (wr_err ? RESP_SLVERR : RESP_OKAY),
+      .out_valid(b_out_valid),
+      .out_ready(axil_req.bready),
+      .out_data (b_out_resp),
+      .count    (b_count)
+  );
+
+  // ==========================================================================
+  // Read request and response
+  // ==========================================================================
+
+  // Reads are admitted only while the response buffer has room for every
+  // read in flight, so the register pipeline never stalls.
+  logic                r_out_valid;
+  logic [  RESP_W-1:0] r_out_resp;
+  logic [  DATA_W-1:0] r_out_data;
+  logic [RD_CNT_W-1:0] r_count;
+  logic [RD_CNT_W-1:0] inflight_q;
+  logic                arready;
+  logic                r_in_ready;
+
+  assign arready  = rst_n && (r_count + inflight_q < RD_CNT_W'(RD_DEPTH));
+  assign rd_valid = axil_req.arvalid && arready;
+  assign rd_addr  = axil_req.araddr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + RD_CNT_W'(rd_valid) - RD_CNT_W'(rd_rsp_valid);
+    end
+  end
+
+  mtsu_fifo #(
+      .WIDTH(RESP_W + DATA_W),
+      .DEPTH(RD_DEPTH)
+  ) u_r_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (rd_rsp_valid),
+      .in_ready (r_in_ready),
+      .in_data  ({rd_rsp_err ? RESP_SLVERR : RESP_OKAY, rd_rsp_data}),
+      .out_valid(r_out_valid),
+      .out_ready(axil_req.rready),
+      .out_data ({r_out_resp, r_out_data}),
+      .count    (r_count)
+  );
+
+  // buffer levels are implied by the ready signals, and AWPROT and ARPROT
+  // are not checked
+  logic unused_slave;
+  assign unused_slave = ^{aw_count, w_count, b_count, r_in_ready, axil_req.awprot, axil_req.arprot};
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+
+  always_comb begin
+    axil_rsp         = '0;
+    axil_rsp.awready = rst_n && aw_in_ready;
+    axil_rsp.wready  = rst_n && w_in_ready;
+    axil_rsp.bvalid  = b_out_valid;
+    axil_rsp.bresp   = b_out_resp;
+    axil_rsp.arready = arready;
+    axil_rsp.rvalid  = r_out_valid;
+    axil_rsp.rresp   = r_out_resp;
+    axil_rsp.rdata   = r_out_data;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [WR_CNT_W:0] aw_open_q;
+  logic [WR_CNT_W:0] w_open_q;
+  logic [RD_CNT_W:0] ar_open_q;
+  logic              aw_fire;
+  logic              w_fire;
+  logic              b_fire;
+  logic              ar_fire;
+  logic              r_fire;
+
+  assign aw_fire = axil_req.awvalid && axil_rsp.awready;
+  assign w_fire  = axil_req.wvalid && axil_rsp.wready;
+  assign b_fire  = axil_rsp.bvalid && axil_req.bready;
+  assign ar_fire = axil_req.arvalid && axil_rsp.arready;
+  assign r_fire  = axil_rsp.rvalid && axil_req.rready;
+
+  // requests without a response yet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_open_q <= '0;
+      w_open_q  <= '0;
+      ar_open_q <= '0;
+    end else begin
+      aw_open_q <= aw_open_q + (WR_CNT_W + 1)'(aw_fire) - (WR_CNT_W + 1)'(b_fire);
+      w_open_q  <= w_open_q + (WR_CNT_W + 1)'(w_fire) - (WR_CNT_W + 1)'(b_fire);
+      ar_open_q <= ar_open_q + (RD_CNT_W + 1)'(ar_fire) - (RD_CNT_W + 1)'(r_fire);
+    end
+  end
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk)
+    !rst_n |-> !axil_rsp.awready && !axil_rsp.wready && !axil_rsp.arready);
+  a_no_response_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !axil_rsp.bvalid && !axil_rsp.rvalid);
+
+  a_awvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axil_req.awvalid && !axil_rsp.awready |=> axil_req.awvalid && $stable(
+      axil_req.awaddr
+  ));
+  a_wvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axil_req.wvalid && !axil_rsp.wready
+    |=> axil_req.wvalid && $stable(
+      axil_req.wdata
+  ) && $stable(
+      axil_req.wstrb
+  ));
+  a_arvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axil_req.arvalid && !axil_rsp.arready |=> axil_req.arvalid && $stable(
+      axil_req.araddr
+  ));
+  a_bvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axil_rsp.bvalid && !axil_req.bready |=> axil_rsp.bvalid && $stable(
+      axil_rsp.bresp
+  ));
+  a_rvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axil_rsp.rvalid && !axil_req.rready
+    |=> axil_rsp.rvalid && $stable(
+      axil_rsp.rdata
+  ) && $stable(
+      axil_rsp.rresp
+  ));
+
+  a_b_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axil_rsp.bvalid |-> aw_open_q != '0 && w_open_q != '0);
+  a_r_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) axil_rsp.rvalid |-> ar_open_q != '0);
+  a_rd_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> inflight_q != '0);
+  a_r_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> r_in_ready);
+  a_r_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(r_count) + int'(inflight_q) <= RD_DEPTH);
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(ar_open_q) <= RD_DEPTH && int'(aw_open_q) <= 2 * WR_DEPTH + 1
+    && int'(w_open_q) <= 2 * WR_DEPTH + 1);
+`endif
+
+endmodule

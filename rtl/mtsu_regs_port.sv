@@ -1,0 +1,284 @@
+// ============================================================================
+// mtsu_regs_port.sv : per-port register page and event counters
+// ============================================================================
+
+module mtsu_regs_port
+  import mtsu_pkg::*;
+#(
+    localparam int DATA_W      = 32,
+    localparam int STRB_W      = DATA_W / 8,
+    localparam int WORD_W      = 10,
+    localparam int IRQ_SOURCES = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic              wr_en,
+    input  logic [WORD_W-1:0] wr_word,
+    input  logic [DATA_W-1:0] wr_data,
+    input  logic [STRB_W-1:0] wr_strb,
+    output logic              wr_hit,
+
+    input  logic              rd_en,
+    input  logic [WORD_W-1:0] rd_word,
+    output logic [DATA_W-1:0] rd_data,
+    output logic              rd_hit,
+
+    output port_cfg_t                    port_cfg,
+    input  port_stat_t                   port_stat,
+    input  port_evt_t                    port_evt,
+    output logic       [IRQ_SOURCES-1:0] irq_set
+);
+
+  // ==========================================================================
+  // Register words
+  // ==========================================================================
+
+  localparam logic [WORD_W-1:0] W_CTRL = 10'h000;
+  localparam logic [WORD_W-1:0] W_MAX_LEN = 10'h001;
+  localparam logic [WORD_W-1:0] W_LATENCY = 10'h002;
+  localparam logic [WORD_W-1:0] W_ASYM = 10'h003;
+  localparam logic [WORD_W-1:0] W_STATUS = 10'h008;
+  localparam logic [WORD_W-1:0] W_BLOCK_LOCK = 10'h009;
+  localparam logic [WORD_W-1:0] W_MARKER_LOCK = 10'h00a;
+
+  // register arrays, first word
+  localparam logic [WORD_W-1:0] W_SLOT_LANE = 10'h00c;
+  localparam logic [WORD_W-1:0] W_SKEW = 10'h010;
+  localparam logic [WORD_W-1:0] W_OFFSET = 10'h020;
+  localparam logic [WORD_W-1:0] W_HDR_ERR = 10'h040;
+  localparam logic [WORD_W-1:0] W_MISMATCH = 10'h060;
+  localparam logic [WORD_W-1:0] W_GRAY = 10'h080;
+  localparam logic [WORD_W-1:0] W_EVENT = 10'h090;
+
+  localparam int SLOT_COUNT = LANES * SLOTS;
+  localparam int SKEW_WORDS = PCS_LANES / 4;
+  localparam int EVENTS = 10;
+  localparam int COUNTERS = SLOT_COUNT + LANES + EVENTS;
+  localparam int CNT_IDX_W = $clog2(COUNTERS);
+  localparam int MAX_LEN_RST = 9600;
+
+  // counter index of the first Gray jump and of the port events
+  localparam int C_GRAY = SLOT_COUNT;
+  localparam int C_EVENT = SLOT_COUNT + LANES;
+
+  // byte-wise merge under the write strobes
+  function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value,
+                                              input logic [DATA_W-1:0] data,
+                                              input logic [STRB_W-1:0] strb);
+    logic [DATA_W-1:0] value;
+    for (int b = 0; b < STRB_W; b++) begin
+      value[b*8+:8] = strb[b] ? data[b*8+:8] : old_value[b*8+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic logic in_range(input logic [WORD_W-1:0] word, input logic [WORD_W-1:0] first,
+                                    input int count);
+    return (word >= first) && (int'(word) < int'(first) + count);
+  endfunction
+
+  function automatic logic is_mapped(input logic [WORD_W-1:0] word);
+    return (word inside {W_CTRL, W_MAX_LEN, W_LATENCY, W_ASYM, W_STATUS, W_BLOCK_LOCK,
+                         W_MARKER_LOCK})
+           || in_range(word, W_SLOT_LANE, LANES) || in_range(word, W_SKEW, SKEW_WORDS) ||
+        in_range(word, W_OFFSET, PCS_LANES) || in_range(word, W_HDR_ERR, SLOT_COUNT) ||
+        in_range(word, W_MISMATCH, SLOT_COUNT) || in_range(word, W_GRAY, LANES) ||
+        in_range(word, W_EVENT, EVENTS);
+  endfunction
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  port_cfg_t              cfg_q;
+  logic      [DATA_W-1:0] wr_old;
+  logic      [DATA_W-1:0] wr_new;
+
+  assign wr_hit = is_mapped(wr_word);
+  assign wr_new = merge(wr_old, wr_data, wr_strb);
+
+  always_comb begin
+    case (wr_word)
+      W_CTRL:    wr_old = DATA_W'(cfg_q.enable);
+      W_MAX_LEN: wr_old = DATA_W'(cfg_q.max_len);
+      W_LATENCY: wr_old = cfg_q.latency;
+      W_ASYM:    wr_old = cfg_q.asym;
+      default:   wr_old = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q.enable  <= 1'b0;
+      cfg_q.max_len <= LEN_W'(MAX_LEN_RST);
+      cfg_q.latency <= '0;
+      cfg_q.asym    <= '0;
+    end else if (wr_en) begin
+      case (wr_word)
+        W_CTRL:    cfg_q.enable <= wr_new[0];
+        W_MAX_LEN: cfg_q.max_len <= wr_new[LEN_W-1:0];
+        W_LATENCY: cfg_q.latency <= wr_new;
+        W_ASYM:    cfg_q.asym <= wr_new;
+        default:   ;
+      endcase
+    end
+  end
+
+  assign port_cfg = cfg_q;
+
+  // ==========================================================================
+  // Event counters
+  // ==========================================================================
+
+  // Events are registered before they count, so an event in the cycle of a
+  // read's address handshake is not in the value that read returns.
+  logic [COUNTERS-1:0]            event_q;
+  logic [COUNTERS-1:0][CNT_W-1:0] count_q;
+  logic [COUNTERS-1:0]            event_in;
+
+  assign event_in = {
+    port_evt.stamp_invalid,
+    port_evt.perr,
+    port_evt.resync,
+    port_evt.trunc,
+    port_evt.cancel,
+    port_evt.drop,
+    port_evt.frame_err,
+    port_evt.frame,
+    port_evt.blk_err,
+    port_evt.port_fault,
+    port_evt.gray_jump,
+    port_evt.mismatch
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+      count_q <= '0;
+    end else begin
+      event_q <= event_in;
+      for (int c = 0; c < COUNTERS; c++) begin
+        if (event_q[c]) begin
+          count_q[c] <= count_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign irq_set = {
+    event_q[C_EVENT+7],
+    |event_q[C_GRAY+:LANES],
+    event_q[C_EVENT+8],
+    event_q[C_EVENT+4],
+    event_q[C_EVENT+0]
+  };
+
+  // ==========================================================================
+  // Read mux
+  // ==========================================================================
+
+  logic [    DATA_W-1:0]             rd_value;
+  logic [SLOT_COUNT-1:0]             marker_lock;
+  logic [     LANES-1:0][DATA_W-1:0] slot_lane;
+  logic [SLOT_COUNT-1:0][HCNT_W-1:0] hdr_err;
+  logic [ CNT_IDX_W-1:0]             rd_count_idx;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      slot_lane[l] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        marker_lock[l*SLOTS+s]       = port_stat.map[l].locked[s];
+        slot_lane[l][s*PCS_W+:PCS_W] = port_stat.map[l].lane[s];
+      end
+    end
+  end
+
+  assign hdr_err = port_stat.hdr_err;
+
+  always_comb begin
+    if (in_range(rd_word, W_GRAY, LANES)) begin
+      rd_count_idx = CNT_IDX_W'(C_GRAY) + CNT_IDX_W'(rd_word[1:0]);
+    end else if (in_range(rd_word, W_EVENT, EVENTS)) begin
+      rd_count_idx = CNT_IDX_W'(C_EVENT) + CNT_IDX_W'(rd_word[3:0]);
+    end else begin
+      rd_count_idx = CNT_IDX_W'(rd_word[4:0]);
+    end
+  end
+
+  always_comb begin
+    rd_value = '0;
+    if (in_range(rd_word, W_SLOT_LANE, LANES)) begin
+      rd_value = slot_lane[rd_word[1:0]];
+    end else if (in_range(rd_word, W_SKEW, SKEW_WORDS)) begin
+      rd_value = port_stat.skew[rd_word[2:0]*4+:4];
+    end else if (in_range(rd_word, W_OFFSET, PCS_LANES)) begin
+      rd_value = port_stat.offset[rd_word[4:0]];
+    end else if (in_range(rd_word, W_HDR_ERR, SLOT_COUNT)) begin
+      rd_value = DATA_W'(hdr_err[rd_word[4:0]]);
+    end else if (in_range(
+            rd_word, W_MISMATCH, SLOT_COUNT
+        ) || in_range(
+            rd_word, W_GRAY, LANES
+        ) || in_range(
+            rd_word, W_EVENT, EVENTS
+        )) begin
+      rd_value = count_q[rd_count_idx];
+    end else begin
+      case (rd_word)
+        W_CTRL:        rd_value = DATA_W'(cfg_q.enable);
+        W_MAX_LEN:     rd_value = DATA_W'(cfg_q.max_len);
+        W_LATENCY:     rd_value = cfg_q.latency;
+        W_ASYM:        rd_value = cfg_q.asym;
+        W_STATUS: begin
+          rd_value[0] = port_stat.aligned;
+          rd_value[1] = port_stat.offsets_valid;
+          rd_value[7:4] = port_stat.trk_acquired;
+          rd_value[11:8] = port_stat.trk_degraded;
+        end
+        W_BLOCK_LOCK:  rd_value = DATA_W'(port_stat.blk_lock);
+        W_MARKER_LOCK: rd_value = DATA_W'(marker_lock);
+        default:       rd_value = '0;
+      endcase
+    end
+  end
+
+  logic [DATA_W-1:0] rd_data_q;
+  logic              rd_hit_q;
+  logic              rd_mapped;
+
+  assign rd_mapped = is_mapped(rd_word);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_data_q <= '0;
+      rd_hit_q  <= 1'b0;
+    end else begin
+      rd_hit_q  <= rd_en && rd_mapped;
+      rd_data_q <= (rd_en && rd_mapped) ? rd_value : '0;
+    end
+  end
+
+  assign rd_data = rd_data_q;
+  assign rd_hit  = rd_hit_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < COUNTERS; c++) begin : g_count_check
+    a_counter_step :
+    assert property (@(posedge clk) disable iff (!rst_n) count_q[c] == $past(
+        count_q[c]
+    ) + CNT_W'($past(
+        event_q[c]
+    )));
+  end
+  a_hit_only_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> $past(rd_en));
+  a_cfg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(wr_en) |-> $stable(cfg_q));
+`endif
+
+endmodule
