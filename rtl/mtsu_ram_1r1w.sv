@@ -5,7 +5,8 @@
 module mtsu_ram_1r1w #(
   parameter int WIDTH = 32,
   parameter int DEPTH = 64,
-  localparam int ADDR_W = $clog2(DEPTH)
+  localparam int ADDR_W = $clog2(DEPTH),
+  localparam int BIT_W  = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
   input  logic              clk,
   input  logic              we,
@@ -34,7 +35,8 @@ module mtsu_ram_1r1w #(
 
 `ifndef SYNTHESIS
   // testbench hook for parity error injection
-  function automatic void flip_bit(input int addr, input int bit_idx);
+  function automatic void flip_bit(input logic [ADDR_W-1:0] addr,
+                                   input logic [BIT_W-1:0]  bit_idx);
     mem[addr][bit_idx] = ~mem[addr][bit_idx];
   endfunction
 

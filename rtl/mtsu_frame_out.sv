@@ -1,0 +1,274 @@
+// ============================================================================
+// mtsu_frame_out.sv : frame buffer, descriptor queue and stream output
+// ============================================================================
+
+module mtsu_frame_out
+  import mtsu_pkg::*;
+#(
+    parameter cfg_t CFG        = CFG_DEFAULT,
+    parameter type  axis_req_t = mtsu_pkg::axis_req_t,
+    parameter type  axis_rsp_t = mtsu_pkg::axis_rsp_t
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [LEN_W-1:0] max_len,
+
+    input logic      in_valid,
+    input dec_word_t in,
+
+    input logic   stamp_valid,
+    input stamp_t stamp,
+
+    output axis_req_t axis_req,
+    input  axis_rsp_t axis_rsp,
+
+    output logic frame,
+    output logic frame_err,
+    output logic drop,
+    output logic trunc,
+    output logic resync,
+    output logic perr
+);
+
+  // ==========================================================================
+  // Widths and records
+  // ==========================================================================
+
+  localparam int BUF_ADDR_W = $clog2(CFG.frame_words);
+  localparam int DESC_ADDR_W = $clog2(CFG.desc_depth);
+  localparam int BEAT_IDX_W = LEN_W - 5;
+  localparam int RAM_W = AXIS_DATA_W + AXIS_DATA_W / 32;
+
+  typedef struct packed {
+    logic [NUM_W-1:0]      num;
+    logic [BUF_ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]      len;
+    logic [BEAT_IDX_W-1:0] last_beat;
+    logic                  err;
+    logic                  trunc;
+  } end_rec_t;
+
+  typedef struct packed {
+    logic [BUF_ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]      len;
+    logic [BEAT_IDX_W-1:0] last_beat;
+    logic                  err;
+    logic                  trunc;
+    logic [SEC_W-1:0]      sec;
+    logic [NS_W-1:0]       ns;
+    logic [FRAC_W-1:0]     frac;
+    logic [EPOCH_W-1:0]    epoch;
+    status_e               status;
+  } desc_t;
+
+  // ==========================================================================
+  // Writer and frame buffer
+  // ==========================================================================
+
+  logic                       buf_we;
+  logic     [ BUF_ADDR_W-1:0] buf_waddr;
+  logic     [      RAM_W-1:0] buf_wdata;
+  logic                       buf_re;
+  logic     [ BUF_ADDR_W-1:0] buf_raddr;
+  logic     [      RAM_W-1:0] buf_rdata;
+  logic                       buf_release;
+
+  logic                       end_we;
+  logic     [DESC_ADDR_W-1:0] end_waddr;
+  end_rec_t                   end_wdata;
+  logic                       end_re;
+  logic     [DESC_ADDR_W-1:0] end_raddr;
+  end_rec_t                   end_rdata;
+  logic     [  DESC_ADDR_W:0] end_ptr;
+  logic     [      NUM_W-1:0] resolved;
+
+  logic                       desc_we;
+  logic     [DESC_ADDR_W-1:0] desc_waddr;
+  desc_t                      desc_wdata;
+  logic                       desc_re;
+  logic     [DESC_ADDR_W-1:0] desc_raddr;
+  desc_t                      desc_rdata;
+  logic     [  DESC_ADDR_W:0] commit_ptr;
+  logic                       desc_release;
+
+  mtsu_frame_writer #(
+      .CFG      (CFG),
+      .end_rec_t(end_rec_t)
+  ) u_writer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .max_len     (max_len),
+      .in_valid    (in_valid),
+      .in          (in),
+      .buf_we      (buf_we),
+      .buf_waddr   (buf_waddr),
+      .buf_wdata   (buf_wdata),
+      .buf_release (buf_release),
+      .end_we      (end_we),
+      .end_waddr   (end_waddr),
+      .end_wdata   (end_wdata),
+      .end_ptr     (end_ptr),
+      .resolved    (resolved),
+      .desc_release(desc_release),
+      .drop        (drop)
+  );
+
+  mtsu_ram_1r1w #(
+      .WIDTH(RAM_W),
+      .DEPTH(CFG.frame_words)
+  ) u_frame_ram (
+      .clk  (clk),
+      .we   (buf_we),
+      .waddr(buf_waddr),
+      .wdata(buf_wdata),
+      .re   (buf_re),
+      .raddr(buf_raddr),
+      .rdata(buf_rdata)
+  );
+
+  // ==========================================================================
+  // End records, committer and descriptor queue
+  // ==========================================================================
+
+  mtsu_ram_1r1w #(
+      .WIDTH($bits(end_rec_t)),
+      .DEPTH(CFG.desc_depth)
+  ) u_end_ram (
+      .clk  (clk),
+      .we   (end_we),
+      .waddr(end_waddr),
+      .wdata(end_wdata),
+      .re   (end_re),
+      .raddr(end_raddr),
+      .rdata(end_rdata)
+  );
+
+  mtsu_frame_commit #(
+      .CFG      (CFG),
+      .end_rec_t(end_rec_t),
+      .desc_t   (desc_t)
+  ) u_commit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stamp_valid(stamp_valid),
+      .stamp      (stamp),
+      .end_ptr    (end_ptr),
+      .resolved   (resolved),
+      .end_re     (end_re),
+      .end_raddr  (end_raddr),
+      .end_rdata  (end_rdata),
+      .desc_we    (desc_we),
+      .desc_waddr (desc_waddr),
+      .desc_wdata (desc_wdata),
+      .commit_ptr (commit_ptr),
+      .frame      (frame),
+      .frame_err  (frame_err),
+      .trunc      (trunc),
+      .resync     (resync)
+  );
+
+  mtsu_ram_1r1w #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(CFG.desc_depth)
+  ) u_desc_ram (
+      .clk  (clk),
+      .we   (desc_we),
+      .waddr(desc_waddr),
+      .wdata(desc_wdata),
+      .re   (desc_re),
+      .raddr(desc_raddr),
+      .rdata(desc_rdata)
+  );
+
+  // ==========================================================================
+  // Stream reader
+  // ==========================================================================
+
+  mtsu_frame_reader #(
+      .CFG       (CFG),
+      .desc_t    (desc_t),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_reader (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .commit_ptr  (commit_ptr),
+      .desc_re     (desc_re),
+      .desc_raddr  (desc_raddr),
+      .desc_rdata  (desc_rdata),
+      .desc_release(desc_release),
+      .buf_re      (buf_re),
+      .buf_raddr   (buf_raddr),
+      .buf_rdata   (buf_rdata),
+      .buf_release (buf_release),
+      .axis_req    (axis_req),
+      .axis_rsp    (axis_rsp),
+      .perr        (perr)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic in_frame_q;
+  int   owed_q;
+  logic last_taken;
+
+  assign last_taken = axis_req.tvalid && axis_rsp.tready && axis_req.tlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame_q <= 1'b0;
+      owed_q     <= 0;
+    end else begin
+      if (axis_req.tvalid && axis_rsp.tready) begin
+        in_frame_q <= !axis_req.tlast;
+      end
+      owed_q <= owed_q + int'(frame) - int'(last_taken);
+    end
+  end
+
+  initial begin
+    assert (CFG.frame_words >= 256 && CFG.frame_words <= 1024)
+    else $fatal(1, "frame buffer size out of range");
+    assert (CFG.desc_depth >= 64 && CFG.desc_depth <= 256)
+    else $fatal(1, "descriptor queue depth out of range");
+  end
+
+  // The check samples the reset as data, which is intended here.
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) disable iff (rst_n) !axis_req.tvalid);
+  /* verilator lint_on SYNCASYNCNET */
+  a_axis_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axis_req.tvalid && !axis_rsp.tready |=> axis_req.tvalid && $stable(
+      axis_req
+  ));
+  a_axis_known :
+  assert property (@(posedge clk) disable iff (!rst_n) axis_req.tvalid |-> !$isunknown(
+      {axis_req.tkeep, axis_req.tlast, axis_req.tuser}
+  ));
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axis_req.tvalid && !axis_req.tlast |-> &axis_req.tkeep);
+  a_keep_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axis_req.tvalid |-> axis_req.tkeep[0]
+                        && ((axis_req.tkeep & (axis_req.tkeep + 1'b1)) == '0));
+  a_user_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axis_req.tvalid && in_frame_q |-> {axis_req.tuser.sec, axis_req.tuser.ns,
+      axis_req.tuser.frac, axis_req.tuser.epoch, axis_req.tuser.status} == '0);
+  a_user_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axis_req.tvalid && !axis_req.tlast |-> !axis_req.tuser.err && !axis_req.tuser.trunc);
+  a_last_once :
+  assert property (@(posedge clk) disable iff (!rst_n) last_taken |-> owed_q + int'(frame) > 0);
+  a_user_rsvd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axis_req.tvalid |-> axis_req.tuser.rsvd == '0);
+`endif
+
+endmodule
