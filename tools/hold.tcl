@@ -1,0 +1,25 @@
+# ============================================================================
+# hold.tcl : fast-corner hold timing of a synthesized netlist
+# ============================================================================
+
+# The synthesis tool times setup only, so hold is timed here by OpenSTA on
+# the fast-corner libraries (LIB_FAST). It takes no script words, so the
+# netlist is named by HOLD_TOP, HOLD_DIR and HOLD_SDC. Macros link as black
+# boxes, so RAM pins are not timed.
+
+set top      $env(HOLD_TOP)
+set out_dir  $env(HOLD_DIR)
+set sdc_file $env(HOLD_SDC)
+
+foreach lib_file $env(LIB_FAST) {
+  read_liberty $lib_file
+}
+read_verilog $out_dir/$top.v
+link_design $top
+read_sdc $sdc_file
+
+report_checks -path_delay min -group_path_count 10 > $out_dir/hold_paths.rpt
+set summary [open $out_dir/hold.txt w]
+# the query answers in seconds
+puts $summary "whs [expr {[sta::worst_slack_cmd min] * 1e12}]"
+close $summary

@@ -1,0 +1,20 @@
+# ============================================================================
+# synth.mk : synthesis of the units and of the whole design
+# ============================================================================
+
+SYNTH_DIR   := build/synth
+SYNTH_SDC   := syn/constraints.sdc
+SYNTH_LIST  := rtl/mtsu.f
+SYNTH_UNITS := mtsu_lane_rx mtsu_marker_lock mtsu_deskew mtsu_pcs_decode \
+               mtsu_lane_tracker mtsu_stamp mtsu_tod mtsu_frame_out mtsu_regs
+
+.PHONY: synth synth-units
+
+# default build through the scalar-parameter wrapper
+synth:
+	bash tools/synth.sh $(SYNTH_DIR)/full $(SYNTH_SDC) $(SYNTH_LIST) \
+	  mtsu_build:syn/mtsu_build.sv
+
+# each unit alone at its default configuration
+synth-units:
+	bash tools/synth.sh $(SYNTH_DIR)/units $(SYNTH_SDC) $(SYNTH_LIST) $(SYNTH_UNITS)
