@@ -1,0 +1,42 @@
+# ============================================================================
+# Makefile : lint, test and elaboration of Melfi-TSU
+# ============================================================================
+
+include tools/tools.mk
+
+BUILDS  := 1:16 1:64 1:128 2:16 2:64 2:128 4:16 4:64 4:128
+SOURCES := -f rtl/mtsu.f syn/mtsu_build.sv
+
+.PHONY: ci lint test elab clean
+
+ci: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint of every shipped build
+# ----------------------------------------------------------------------------
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  p=$${b%:*}; d=$${b#*:}; \
+	  echo "lint ports=$$p depth=$$d"; \
+	  verilator --lint-only -Wall rtl/mtsu.vlt $(SOURCES) \
+	    --top-module mtsu_build -GPORTS=$$p -GDEPTH=$$d; \
+	  slang -q $(SOURCES) --top mtsu_build -G PORTS=$$p -G DEPTH=$$d; \
+	done
+
+# ----------------------------------------------------------------------------
+# Unit and top-level tests in both simulators
+# ----------------------------------------------------------------------------
+
+test:
+	SIM_CMD="$(SIM_CMD)" python3 dv/run_tests.py
+
+# ----------------------------------------------------------------------------
+# Synthesis elaboration
+# ----------------------------------------------------------------------------
+
+elab:
+	$(ELAB_CMD)
+
+clean:
+	rm -rf build

@@ -1,0 +1,227 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : build and run the test lists in both simulators
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.path.join(ROOT, "build", "tests")
+PASS_MARK = "TEST PASSED"
+ERROR_MARKS = ("ERROR:", "%Error", "Assertion failed", "FATAL")
+
+
+def read_list(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                rows.append(line.split())
+    return rows
+
+
+def read_known(path):
+    known = {}
+    for row in read_list(path):
+        known[row[0]] = " ".join(row[1:])
+    return known
+
+
+# ----------------------------------------------------------------------------
+# Test descriptions
+# ----------------------------------------------------------------------------
+
+def unit_tests(path):
+    tests = []
+    for row in read_list(path):
+        name, top, flist, seed = row[:4]
+        tests.append({
+            "name": name,
+            "top": top,
+            "flists": [flist],
+            "params": [],
+            "seed": seed,
+            "plusargs": row[4:],
+            "key": name,
+        })
+    return tests
+
+
+def top_tests(path, flists, model):
+    tests = []
+    for row in read_list(path):
+        name, ports, depth, seed = row[:4]
+        params = ["NPORTS=" + ports, "DESKEW=" + depth]
+        tests.append({
+            "name": "%s_p%s_d%s_s%s" % (name, ports, depth, seed),
+            "top": "tb_top",
+            "flists": flists,
+            "sources": model,
+            "params": params,
+            "seed": seed,
+            "plusargs": ["+TEST=" + name] + row[4:],
+            "key": "tb_top_p%s_d%s" % (ports, depth),
+        })
+    return tests
+
+
+# ----------------------------------------------------------------------------
+# Verilator builds and runs
+# ----------------------------------------------------------------------------
+
+def verilator_build(test, jobs):
+    mdir = os.path.join(BUILD, "vl", test["key"])
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-O2",
+           "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+           "--x-initial", "unique", "--build-jobs", str(jobs),
+           "-Mdir", mdir, "--top-module", test["top"]]
+    for flist in test["flists"]:
+        cmd += ["-f", flist]
+    cmd += test.get("sources", [])
+    cmd += ["-G" + p for p in test["params"]]
+    log = os.path.join(BUILD, "vl", test["key"] + ".build.log")
+    os.makedirs(os.path.dirname(log), exist_ok=True)
+    with open(log, "w") as out:
+        rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    return rc, os.path.join(mdir, "V" + test["top"]), log
+
+
+def absolute_list(flists, path):
+    lines = []
+    for flist in flists:
+        with open(os.path.join(ROOT, flist)) as handle:
+            for line in handle:
+                line = line.strip()
+                if not line or line.startswith("//") or line.startswith("#"):
+                    continue
+                if line.startswith("+") or line.startswith("-"):
+                    lines.append(line)
+                else:
+                    lines.append(os.path.join(ROOT, line))
+    with open(path, "w") as out:
+        out.write("\n".join(lines) + "\n")
+
+
+def sim_command(test, sim_cmd):
+    # The simulator runs in its own folder, so its scratch files stay in build.
+    work = os.path.join(BUILD, "sim", test["name"])
+    os.makedirs(work, exist_ok=True)
+    flist = os.path.join(work, "files.f")
+    absolute_list(test["flists"], flist)
+    cmd = shlex.split(sim_cmd) + ["-f", flist]
+    cmd += [os.path.join(ROOT, src) for src in test.get("sources", [])]
+    cmd += ["--top", test["top"], "--seed", test["seed"]]
+    for p in test["params"]:
+        cmd += ["-G", p]
+    return cmd + test["plusargs"], work
+
+
+def run(cmd, log, timeout, cwd=ROOT):
+    start = time.time()
+    with open(log, "w") as out:
+        try:
+            rc = subprocess.call(cmd, cwd=cwd, stdout=out,
+                                 stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            rc = "timeout"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    passed = (rc == 0 and PASS_MARK in text
+              and not any(mark in text for mark in ERROR_MARKS))
+    return passed, rc, time.time() - start
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim-cmd", default=os.environ.get("SIM_CMD", ""))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+
+    if not args.sim_cmd:
+        print("no simulator command given (SIM_CMD)")
+        print("0 passed, 1 failed")
+        return 1
+
+    flists = ["rtl/mtsu.f", "dv/tb/tb_top.f"]
+    model = sorted(os.path.join("dv/model", f)
+                   for f in os.listdir(os.path.join(ROOT, "dv/model"))
+                   if f.endswith(".c")) if os.path.isdir(
+                       os.path.join(ROOT, "dv/model")) else []
+    tests = unit_tests(os.path.join(ROOT, "dv/tests/unit.txt"))
+    tests += top_tests(os.path.join(ROOT, "dv/tests/list.txt"), flists, model)
+    if args.only:
+        tests = [t for t in tests if args.only in t["name"]]
+    known = read_known(os.path.join(ROOT, "dv/tests/known_failures.txt"))
+    os.makedirs(os.path.join(BUILD, "log"), exist_ok=True)
+
+    # builds, one per testbench configuration
+    builds = {}
+    for test in tests:
+        builds.setdefault(test["key"], test)
+    per_build = max(1, args.jobs // max(1, len(builds)))
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        done = {key: pool.submit(verilator_build, test, per_build)
+                for key, test in builds.items()}
+        built = {key: fut.result() for key, fut in done.items()}
+
+    # runs
+    jobs = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for test in tests:
+            rc, binary, blog = built[test["key"]]
+            vlog = os.path.join(BUILD, "log", test["name"] + ".vl.log")
+            slog = os.path.join(BUILD, "log", test["name"] + ".sim.log")
+            if rc == 0:
+                vcmd = [binary, "+verilator+seed+" + test["seed"],
+                        "+verilator+rand+reset+2"] + test["plusargs"]
+                jobs.append((test, "verilator", vlog,
+                             pool.submit(run, vcmd, vlog, args.timeout)))
+            else:
+                jobs.append((test, "verilator", blog, None))
+            scmd, work = sim_command(test, args.sim_cmd)
+            jobs.append((test, "simulator", slog,
+                         pool.submit(run, scmd, slog, args.timeout, work)))
+
+        passed = failed = expected = 0
+        for test, sim, log, fut in jobs:
+            if fut is None:
+                ok, rc, secs = False, "build", 0.0
+            else:
+                ok, rc, secs = fut.result()
+            name = test["name"]
+            base = name.split("_p")[0] if test["top"] == "tb_top" else name
+            tag = "PASS" if ok else "FAIL"
+            if not ok and (name in known or base in known):
+                tag = "KNOWN"
+                expected += 1
+            elif ok:
+                passed += 1
+            else:
+                failed += 1
+            print("%-5s %-10s %-44s %7.1fs  %s" % (
+                tag, sim, name, secs, os.path.relpath(log, ROOT)))
+
+    if expected:
+        print("%d known failures, listed in dv/tests/known_failures.txt"
+              % expected)
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
