@@ -1,0 +1,718 @@
+// ============================================================================
+// tb_deskew.sv : unit testbench of the deskew buffers
+// ============================================================================
+
+`timescale 1ns / 1fs
+
+module tb_deskew_env
+  import mtsu_pkg::*;
+#(
+  parameter int DEPTH = 64
+) (
+  input  logic clk,
+  output logic done
+);
+
+  localparam cfg_t CFG = '{
+    ports:        1,
+    deskew_depth: DEPTH,
+    frame_words:  512,
+    desc_depth:   256
+  };
+
+  // marker interval above twice the depth plus 8, at least 256
+  localparam int INTERVAL  = (2 * DEPTH + 9 > 256) ? 2 * DEPTH + 16 : 256;
+  localparam int BASE      = 10000;
+  localparam int LIMIT     = DEPTH + FAULT_MARGIN;
+  localparam int TOLERANCE = 2;
+
+  // 20 blocks per 12.8 ns round at 575 MHz, per physical lane
+  localparam real BLOCK_RATE = 5.0 / 7.36;
+  localparam real CYCLES_PER_INTERVAL = 7.36 * INTERVAL;
+
+  // entry layout of the deskew banks
+  localparam int ENTRY_PAYLOAD_BIT = HDR_W + 8;
+  localparam int ENTRY_TAG_BIT     = BLOCK_W + 3;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                              rst_n;
+  logic                              enable;
+  logic [LANES-1:0]                  in_valid;
+  ml_blk_t [LANES-1:0]               in_blk;
+  ml_map_t [LANES-1:0]               map;
+  logic                              out_valid;
+  logic                              out_ready;
+  dsk_word_t                         out_word;
+  logic                              aligned;
+  logic                              fault;
+  logic                              perr;
+  logic [PCS_LANES-1:0][DEPTH_W-1:0] skew;
+
+  mtsu_deskew #(
+    .CFG (CFG)
+  ) u_dut (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (enable),
+    .in_valid  (in_valid),
+    .in_blk    (in_blk),
+    .map       (map),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_word  (out_word),
+    .aligned   (aligned),
+    .fault     (fault),
+    .perr      (perr),
+    .skew      (skew)
+  );
+
+  // ==========================================================================
+  // Transmit side model
+  // ==========================================================================
+
+  int  lane_at      [LANES][SLOTS];
+  int  bank_of_lane [PCS_LANES];
+  int  delay        [PCS_LANES];
+  int  next_index   [PCS_LANES];
+  int  next_slot    [LANES];
+  real credit       [LANES];
+  int  stall        [LANES];
+  bit  mute         [LANES];
+  bit  locked       [LANES][SLOTS];
+  bit  relock       [LANES][SLOTS];
+  int  relock_round [LANES][SLOTS];
+  bit  jitter;
+  bit  duplicate;
+
+  // single events: marker flag inverted, marker content hit, parity flips
+  int  flag_lane    = -1;
+  int  flag_round   = -1;
+  int  hit_lane     = -1;
+  int  hit_round    = -1;
+  int  perr_lane    [2] = '{-1, -1};
+  int  perr_round   [2] = '{-1, -1};
+  int  perr_bit     [2] = '{0, 0};
+
+  function automatic bit is_marker(input int index);
+    return (index % INTERVAL) == 0;
+  endfunction
+
+  function automatic block_t make_block(input int lane, input int index);
+    block_t blk;
+    blk.hdr     = is_marker(index) ? HDR_CTRL : HDR_DATA;
+    blk.payload = {8'(lane), 32'(index), 24'(index * 7 + lane * 13)};
+    if (lane == hit_lane && index == hit_round) begin
+      blk.payload[0] = ~blk.payload[0];
+    end
+    return blk;
+  endfunction
+
+  function automatic tag_t make_tag(input int lane, input int index);
+    tag_t tag;
+    tag.cycle   = 16'(index * 3 + lane);
+    tag.bit_ofs = 6'(lane * 5 + index);
+    return tag;
+  endfunction
+
+  function automatic bit make_flag(input int lane, input int index);
+    return is_marker(index) ^ (lane == flag_lane && index == flag_round);
+  endfunction
+
+  function automatic int max_delay();
+    int m = 0;
+    for (int k = 0; k < PCS_LANES; k++) begin
+      if (delay[k] > m) m = delay[k];
+    end
+    return m;
+  endfunction
+
+  function automatic int min_delay();
+    int m = delay[0];
+    for (int k = 1; k < PCS_LANES; k++) begin
+      if (delay[k] < m) m = delay[k];
+    end
+    return m;
+  endfunction
+
+  // slot-to-lane map and skew profile
+  task automatic setup_lanes();
+    int order [PCS_LANES];
+    for (int k = 0; k < PCS_LANES; k++) order[k] = k;
+    for (int k = PCS_LANES - 1; k > 0; k--) begin
+      int j = $urandom_range(k, 0);
+      int t = order[k];
+      order[k] = order[j];
+      order[j] = t;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        lane_at[l][s]                 = order[l * SLOTS + s];
+        bank_of_lane[order[l * SLOTS + s]] = l;
+      end
+    end
+    // earliest lane on bank 0, latest on bank 1, so a stall of bank 1 widens the span
+    for (int k = 0; k < PCS_LANES; k++) delay[k] = $urandom_range(DEPTH, 0);
+    for (int s = 0; s < SLOTS; s++) begin
+      delay[lane_at[0][s]] = $urandom_range(DEPTH / 4, 0);
+    end
+    delay[lane_at[0][0]] = 0;
+    delay[lane_at[1][0]] = DEPTH;
+    for (int k = 0; k < PCS_LANES; k++) next_index[k] = BASE - delay[k];
+    for (int l = 0; l < LANES; l++) begin
+      next_slot[l] = 0;
+      credit[l]    = real'($urandom_range(999, 0)) / 1000.0;
+      stall[l]     = 0;
+      mute[l]      = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        locked[l][s]       = 1'b1;
+        relock[l][s]       = 1'b0;
+        relock_round[l][s] = -1;
+      end
+    end
+  endtask
+
+  // one block per lane at most each cycle, slots in order
+  always @(posedge clk) begin : p_gen
+    bit      emit;
+    ml_blk_t blk;
+    int      slot;
+    int      k;
+    int      p;
+    for (int l = 0; l < LANES; l++) begin
+      emit = 1'b0;
+      blk  = '0;
+      credit[l] += BLOCK_RATE;
+      if (credit[l] >= 1.0 && (!jitter || $urandom_range(7, 0) != 0)) begin
+        credit[l] -= 1.0;
+        if (stall[l] > 0) begin
+          stall[l]--;
+        end else begin
+          slot = next_slot[l];
+          k = lane_at[l][slot];
+          p = next_index[k];
+          next_index[k]++;
+          next_slot[l] = (slot == SLOTS - 1) ? 0 : slot + 1;
+          blk.slot   = SLOT_W'(slot);
+          blk.marker = make_flag(k, p);
+          blk.tag    = make_tag(k, p);
+          blk.blk    = make_block(k, p);
+          if (relock[l][slot] && is_marker(p) && !mute[l]) begin
+            locked[l][slot]       = 1'b1;
+            relock[l][slot]       = 1'b0;
+            relock_round[l][slot] = p;
+          end
+          emit = !mute[l];
+        end
+      end
+      in_valid[l] <= emit;
+      in_blk[l]   <= blk;
+      for (int s = 0; s < SLOTS; s++) begin
+        map[l].locked[s] <= locked[l][s];
+        map[l].lane[s]   <= PCS_W'(lane_at[l][s]);
+        if (duplicate && l == LANES - 1 && s == SLOTS - 1) begin
+          map[l].lane[s] <= PCS_W'(lane_at[l][0]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output backpressure
+  // ==========================================================================
+
+  int ready_low_pct = 10;
+
+  always @(posedge clk) begin
+    out_ready <= ($urandom_range(99, 0) >= ready_low_pct);
+  end
+
+  // ==========================================================================
+  // Checker
+  // ==========================================================================
+
+  bit          expect_fault;
+  bit          depth_check;
+  int          fault_count;
+  int          perr_count;
+  int          rounds_ok;
+  int          marker_rounds;
+  int          first_round;
+  int          align_count;
+  bit          synced;
+  int          expect_word;
+  int          expect_round;
+  int          round_depth [PCS_LANES];
+  bit          prev_valid;
+  bit          prev_ready;
+  dsk_word_t   prev_word;
+  bit          prev_aligned;
+  int          skew_check_at;
+  int          skew_expect [PCS_LANES];
+  int          cycle;
+
+  function automatic bit perr_expected(input int lane, input int index);
+    for (int i = 0; i < 2; i++) begin
+      if (perr_lane[i] == lane && perr_round[i] == index) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic fail(input string msg);
+    $fatal(1, "depth %0d cycle %0d: %s", DEPTH, cycle, msg);
+  endtask
+
+  task automatic check_block(input int word, input int pos, input dsk_blk_t got, input int index);
+    int      lane = word * WORD_BLOCKS + pos;
+    block_t  blk  = make_block(lane, index);
+    tag_t    tag  = make_tag(lane, index);
+    bit      hurt = perr_expected(lane, index);
+    if (hurt && perr_bit[lane == perr_lane[0] ? 0 : 1] == ENTRY_PAYLOAD_BIT) begin
+      blk.payload[8] = ~blk.payload[8];
+    end
+    if (hurt && perr_bit[lane == perr_lane[0] ? 0 : 1] == ENTRY_TAG_BIT) begin
+      tag[3] = ~tag[3];
+    end
+    if (got.blk !== blk) begin
+      fail($sformatf("lane %0d round %0d block %h expected %h", lane, index, got.blk, blk));
+    end
+    if (got.tag !== tag) begin
+      fail($sformatf("lane %0d round %0d tag %h expected %h", lane, index, got.tag, tag));
+    end
+    if (int'(got.phys) != bank_of_lane[lane]) begin
+      fail($sformatf("lane %0d phys %0d expected %0d", lane, got.phys, bank_of_lane[lane]));
+    end
+    if (got.perr !== hurt) begin
+      fail($sformatf("lane %0d round %0d perr %b expected %b", lane, index, got.perr, hurt));
+    end
+    if (int'(got.depth) < 1 || int'(got.depth) > LIMIT) begin
+      fail($sformatf("lane %0d depth %0d out of range", lane, got.depth));
+    end
+    round_depth[lane] = int'(got.depth);
+  endtask
+
+  task automatic check_round_depth(input int index);
+    int shallow = round_depth[0];
+    int late    = max_delay();
+    for (int k = 1; k < PCS_LANES; k++) begin
+      if (round_depth[k] < shallow) shallow = round_depth[k];
+    end
+    for (int k = 0; k < PCS_LANES; k++) begin
+      int rel = round_depth[k] - shallow;
+      int exp = late - delay[k];
+      if (rel < exp - TOLERANCE || rel > exp + TOLERANCE) begin
+        fail($sformatf("round %0d lane %0d depth %0d relative %0d, applied skew gives %0d",
+                       index, k, round_depth[k], rel, exp));
+      end
+      if (is_marker(index)) skew_expect[k] = rel;
+    end
+  endtask
+
+  always @(posedge clk) begin : p_check
+    int lane0;
+    int index;
+    cycle++;
+    if (!rst_n) begin
+      if (out_valid || aligned || fault) fail("output active in reset");
+      synced      = 1'b0;
+      expect_word = 0;
+      prev_valid  = 1'b0;
+    end else begin
+      if (fault) begin
+        fault_count++;
+        if (!expect_fault) fail("unexpected port fault");
+      end
+      if (perr) perr_count++;
+      if (aligned && !prev_aligned) align_count++;
+      if (out_valid && !aligned) fail("out_valid while not aligned");
+
+      // held word
+      if (prev_valid && !prev_ready && aligned && !fault) begin
+        if (!out_valid) fail("out_valid dropped before out_ready");
+        if (out_word !== prev_word) fail("word changed while held");
+      end
+
+      if (!aligned) begin
+        synced      = 1'b0;
+        expect_word = 0;
+      end
+
+      if (out_valid && out_ready) begin
+        if (int'(out_word.word) != expect_word) begin
+          fail($sformatf("word %0d expected %0d", out_word.word, expect_word));
+        end
+        if (!synced) begin
+          lane0 = int'(out_word.blk[0].blk.payload[63:56]);
+          index = int'(out_word.blk[0].blk.payload[55:24]);
+          if (lane0 != 0 || !is_marker(index) || !out_word.marker) begin
+            fail($sformatf("first round after alignment is lane %0d round %0d, not a marker round",
+                           lane0, index));
+          end
+          synced       = 1'b1;
+          expect_round = index;
+          first_round  = index;
+        end
+        if (out_word.marker !== is_marker(expect_round)) begin
+          fail($sformatf("round %0d marker flag %b", expect_round, out_word.marker));
+        end
+        for (int i = 0; i < WORD_BLOCKS; i++) begin
+          check_block(expect_word, i, out_word.blk[i], expect_round);
+        end
+        if (expect_word == ROUND_WORDS - 1) begin
+          if (depth_check) begin
+            check_round_depth(expect_round);
+          end
+          if (is_marker(expect_round)) begin
+            marker_rounds++;
+            skew_check_at = depth_check ? cycle + 8 : 0;
+          end
+          rounds_ok++;
+          expect_round++;
+          expect_word = 0;
+        end else begin
+          expect_word++;
+        end
+      end
+
+      // skew register of the last marker round
+      if (skew_check_at != 0 && cycle == skew_check_at) begin
+        for (int k = 0; k < PCS_LANES; k++) begin
+          if (int'(skew[k]) != skew_expect[k]) begin
+            fail($sformatf("skew[%0d] = %0d, marker round depths give %0d",
+                           k, skew[k], skew_expect[k]));
+          end
+        end
+        skew_check_at = 0;
+      end
+    end
+    prev_valid   = out_valid;
+    prev_ready   = out_ready;
+    prev_word    = out_word;
+    prev_aligned = aligned && rst_n;
+  end
+
+  // ==========================================================================
+  // Parity injection through the bank model
+  // ==========================================================================
+
+  int inject_armed = -1;
+
+  always @(posedge clk) begin : p_inject
+    int i;
+    int lane;
+    int index;
+    int addr;
+    if (inject_armed >= 0 && u_dut.g_bank[0].u_ram.we) begin
+      i     = inject_armed;
+      lane  = int'(u_dut.g_bank[0].u_ram.wdata[HDR_W+56+:8]);
+      index = int'(u_dut.g_bank[0].u_ram.wdata[HDR_W+24+:32]);
+      if (lane == perr_lane[i] && index == perr_round[i]) begin
+        addr = int'(u_dut.g_bank[0].u_ram.waddr);
+        inject_armed = -1;
+        @(negedge clk);
+        u_dut.g_bank[0].u_ram.flip_bit(addr, perr_bit[i]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequence helpers
+  // ==========================================================================
+
+  task automatic cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_aligned(input int limit, input string what);
+    int n = 0;
+    while (!aligned) begin
+      @(negedge clk);
+      n++;
+      if (n > limit) fail($sformatf("no alignment %s", what));
+    end
+  endtask
+
+  task automatic wait_rounds(input int n);
+    int target = rounds_ok + n;
+    int guard  = 0;
+    while (rounds_ok < target) begin
+      @(negedge clk);
+      guard++;
+      if (guard > n * 40 + 200) fail("rounds stopped");
+    end
+  endtask
+
+  task automatic wait_fault(input int limit, input string what);
+    int start = fault_count;
+    int n     = 0;
+    while (fault_count == start) begin
+      @(negedge clk);
+      n++;
+      if (n > limit) fail($sformatf("no port fault %s", what));
+    end
+  endtask
+
+  // next marker round not yet written by any lane
+  function automatic int next_marker();
+    int lead = next_index[0];
+    for (int k = 1; k < PCS_LANES; k++) begin
+      if (next_index[k] > lead) lead = next_index[k];
+    end
+    return (lead / INTERVAL + 1) * INTERVAL;
+  endfunction
+
+  task automatic drop_lane(input int l);
+    for (int s = 0; s < SLOTS; s++) begin
+      locked[l][s] = 1'b0;
+      relock[l][s] = 1'b0;
+    end
+  endtask
+
+  task automatic relock_lane(input int l);
+    for (int s = 0; s < SLOTS; s++) begin
+      relock[l][s]       = 1'b1;
+      relock_round[l][s] = -1;
+    end
+  endtask
+
+  function automatic int last_relock_round(input int l);
+    int r = -1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (relock_round[l][s] > r) r = relock_round[l][s];
+    end
+    return r;
+  endfunction
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  localparam int INTERVAL_CYCLES = int'(CYCLES_PER_INTERVAL);
+
+  initial begin
+    int k;
+    int p;
+    int l;
+
+    // reset edge ahead of the first clock edge, so no flop is sampled unset
+    done         = 1'b0;
+    rst_n        = 1'b1;
+    #0.1;
+    rst_n        = 1'b0;
+    enable       = 1'b1;
+    jitter       = 1'b1;
+    duplicate    = 1'b0;
+    expect_fault = 1'b0;
+    depth_check  = 1'b0;
+    cycle        = 0;
+    setup_lanes();
+    $display("depth %0d: interval %0d, skew span %0d, bank 1 lane %0d latest",
+             DEPTH, INTERVAL, max_delay() - min_delay(), lane_at[1][0]);
+
+    // reset with traffic running, then the first cycle out of it
+    cycles(20);
+    @(posedge clk);
+    #0.3;
+    rst_n = 1'b1;
+    @(posedge clk);
+    #0.1;
+    if (out_valid || aligned || fault) fail("output active in the first cycle after reset");
+
+    // alignment at skew equal to the depth
+    wait_aligned(3 * INTERVAL_CYCLES, "at skew equal to the depth");
+    wait_rounds(3);
+    depth_check = 1'b1;
+    wait_rounds(2 * INTERVAL);
+    if (marker_rounds < 2) fail("marker rounds missing");
+    $display("depth %0d: %0d rounds aligned at skew %0d, no fault", DEPTH, rounds_ok,
+             max_delay() - min_delay());
+
+    // backpressure of one cycle in four
+    ready_low_pct = 25;
+    wait_rounds(INTERVAL);
+    ready_low_pct = 10;
+
+    // marker content hit by a line error, flags still agree
+    k = lane_at[2][3];
+    hit_lane  = k;
+    hit_round = next_marker();
+    p = hit_round;
+    while (expect_round <= p) cycles(1);
+    wait_rounds(4);
+    if (fault_count != 0) fail("fault on corrupted marker content");
+    $display("depth %0d: marker content of lane %0d round %0d corrupted, no fault", DEPTH, k, p);
+
+    // parity errors in a payload bit and in a parity bit
+    for (int i = 0; i < 2; i++) begin
+      perr_lane[i]  = lane_at[0][i * 2];
+      perr_round[i] = expect_round + DEPTH + 6 + i;
+      perr_bit[i]   = (i == 0) ? ENTRY_PAYLOAD_BIT : ENTRY_TAG_BIT;
+      inject_armed  = i;
+      while (inject_armed >= 0) cycles(1);
+    end
+    while (expect_round <= perr_round[1]) cycles(1);
+    cycles(4);
+    if (perr_count != 2) fail($sformatf("%0d parity pulses for 2 injected errors", perr_count));
+    $display("depth %0d: parity errors marked", DEPTH);
+
+    // marker flag missing on one lane
+    expect_fault = 1'b1;
+    flag_lane    = lane_at[3][1];
+    flag_round   = next_marker();
+    wait_fault((INTERVAL + 2 * DEPTH + 30) * 8, "on disagreeing marker flags");
+    if (aligned) fail("still aligned after a marker flag fault");
+    cycles(2);
+    if (fault_count != 1) fail("more than one fault for one marker round");
+    wait_aligned(2 * INTERVAL_CYCLES, "after a marker flag fault");
+    expect_fault = 1'b0;
+    wait_rounds(8);
+    if (first_round != flag_round + INTERVAL) fail("realigned on an unexpected round");
+
+    // flag on a block that is no marker
+    expect_fault = 1'b1;
+    flag_lane    = lane_at[1][4];
+    flag_round   = next_marker() + 17;
+    wait_fault((INTERVAL + 2 * DEPTH + 30) * 8, "on a flag outside the marker position");
+    wait_aligned(2 * INTERVAL_CYCLES, "after a second marker flag fault");
+    expect_fault = 1'b0;
+    wait_rounds(8);
+    $display("depth %0d: disagreeing marker flags fault and realign", DEPTH);
+
+    // physical lane loses block and marker lock for 1000 blocks
+    l = 2;
+    expect_fault = 1'b1;
+    drop_lane(l);
+    mute[l] = 1'b1;
+    wait_fault(20, "on loss of marker lock");
+    cycles(int'(1000.0 / BLOCK_RATE));
+    mute[l] = 1'b0;
+    relock_lane(l);
+    while (last_relock_round(l) < 0 || relock[l][0] || relock[l][1] || relock[l][2]
+           || relock[l][3] || relock[l][4]) cycles(1);
+    wait_aligned(INTERVAL_CYCLES / 2, "in the round of relock");
+    expect_fault = 1'b0;
+    wait_rounds(4);
+    if (first_round != last_relock_round(l)) begin
+      fail($sformatf("aligned on round %0d, lane relocked in round %0d", first_round,
+                     last_relock_round(l)));
+    end
+    $display("depth %0d: lane loss faults, realigned in relock round %0d", DEPTH, first_round);
+
+    // skew grows to depth + 5 while aligned
+    expect_fault = 1'b1;
+    depth_check  = 1'b0;
+    stall[1] = 5 * SLOTS;
+    for (int s = 0; s < SLOTS; s++) delay[lane_at[1][s]] += 5;
+    wait_fault(20 * 16, "at skew of depth + 5");
+    cycles(2 * INTERVAL_CYCLES);
+    if (aligned) fail("aligned at skew of depth + 5");
+    // the lane relocks with its skew back in range
+    drop_lane(1);
+    cycles(4);
+    for (int s = 0; s < SLOTS; s++) begin
+      next_index[lane_at[1][s]] += 5;
+      delay[lane_at[1][s]] -= 5;
+    end
+    relock_lane(1);
+    wait_aligned(2 * INTERVAL_CYCLES, "after skew returned to the depth");
+    expect_fault = 1'b0;
+    wait_rounds(INTERVAL / 2);
+    depth_check = 1'b1;
+    wait_rounds(INTERVAL);
+    $display("depth %0d: skew of depth + 5 faults, realigned at skew %0d", DEPTH,
+             max_delay() - min_delay());
+
+    // port disabled and enabled again
+    enable = 1'b0;
+    cycles(4);
+    if (aligned || out_valid) fail("active while disabled");
+    cycles(INTERVAL_CYCLES);
+    if (aligned) fail("aligned while disabled");
+    // a duplicate lane number blocks alignment
+    duplicate = 1'b1;
+    enable    = 1'b1;
+    cycles(2 * INTERVAL_CYCLES);
+    if (aligned) fail("aligned with a duplicate lane number");
+    duplicate = 1'b0;
+    wait_aligned(2 * INTERVAL_CYCLES, "after enable");
+    wait_rounds(8);
+
+    // core reset in mid-traffic, marker lock restarting with it
+    while (!(out_valid && !out_ready)) cycles(1);
+    #0.2;
+    rst_n = 1'b0;
+    for (int i = 0; i < LANES; i++) drop_lane(i);
+    #0.1;
+    if (out_valid || aligned) fail("output active in reset");
+    cycles(5);
+    for (int i = 0; i < LANES; i++) relock_lane(i);
+    @(posedge clk);
+    #0.3;
+    rst_n = 1'b1;
+    @(posedge clk);
+    #0.1;
+    if (out_valid || aligned || fault) fail("output active in the first cycle after reset");
+    wait_aligned(3 * INTERVAL_CYCLES, "after core reset");
+    wait_rounds(INTERVAL);
+
+    $display("depth %0d: %0d rounds checked, %0d port faults, all expected", DEPTH, rounds_ok,
+             fault_count);
+    done = 1'b1;
+  end
+
+endmodule
+
+// ============================================================================
+// Top: one environment per deskew depth
+// ============================================================================
+
+module tb_deskew;
+
+  localparam real PERIOD = 1.0e3 / 575.0;
+  localparam int  WATCHDOG = 400_000;
+
+  logic       clk;
+  logic [2:0] done;
+  int         cycle;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+    forever #(PERIOD / 2.0) clk = ~clk;
+  end
+
+  tb_deskew_env #(
+    .DEPTH (16)
+  ) u_env_16 (
+    .clk  (clk),
+    .done (done[0])
+  );
+
+  tb_deskew_env #(
+    .DEPTH (64)
+  ) u_env_64 (
+    .clk  (clk),
+    .done (done[1])
+  );
+
+  tb_deskew_env #(
+    .DEPTH (128)
+  ) u_env_128 (
+    .clk  (clk),
+    .done (done[2])
+  );
+
+  always @(posedge clk) begin
+    cycle++;
+    if (done === 3'b111) begin
+      $display("TEST PASSED");
+      $finish;
+    end
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: test hung after %0d cycles", cycle);
+    end
+  end
+
+endmodule

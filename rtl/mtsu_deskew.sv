@@ -1,0 +1,239 @@
+// ============================================================================
+// mtsu_deskew.sv : PCS lane deskew buffers of one port
+// ============================================================================
+
+module mtsu_deskew
+  import mtsu_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+
+    input logic    [LANES-1:0] in_valid,
+    input ml_blk_t [LANES-1:0] in_blk,
+    input ml_map_t [LANES-1:0] map,
+
+    output logic      out_valid,
+    input  logic      out_ready,
+    output dsk_word_t out_word,
+
+    output logic                              aligned,
+    output logic                              fault,
+    output logic                              perr,
+    output logic [PCS_LANES-1:0][DEPTH_W-1:0] skew
+);
+
+  localparam int RING_DEPTH = CFG.deskew_depth + RING_SLACK;
+  localparam int BANK_DEPTH = SLOTS * RING_DEPTH;
+  localparam int ADDR_W = $clog2(BANK_DEPTH);
+  localparam int PAR_W = PAYLOAD_W / 8 + 2;
+
+  // Even parity: one bit per payload byte, one over header and marker flag,
+  // and one over the tag.
+  typedef struct packed {
+    logic [PAR_W-1:0] par;
+    logic             marker;
+    tag_t             tag;
+    block_t           blk;
+  } entry_t;
+
+  localparam int ENTRY_W = $bits(entry_t);
+
+  function automatic logic [PAR_W-1:0] parity(input block_t blk, input logic marker,
+                                              input tag_t tag);
+    logic [PAR_W-1:0] par;
+    for (int b = 0; b < PAYLOAD_W / 8; b++) begin
+      par[b] = ^blk.payload[8*b+:8];
+    end
+    par[PAR_W-2] = ^{blk.hdr, marker};
+    par[PAR_W-1] = ^tag;
+    return par;
+  endfunction
+
+  // ==========================================================================
+  // Input stage
+  // ==========================================================================
+
+  logic [LANES-1:0] in_valid_q;
+  ml_blk_t [LANES-1:0] in_blk_q;
+  logic [LANES-1:0] wr_valid;
+  logic [LANES-1:0][SLOTS-1:0] mark_wr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= '0;
+    end else begin
+      in_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (in_valid[l]) begin
+        in_blk_q[l] <= in_blk[l];
+      end
+    end
+  end
+
+  // a slot number out of range is dropped
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      wr_valid[l] = in_valid_q[l] && (int'(in_blk_q[l].slot) < SLOTS);
+      for (int s = 0; s < SLOTS; s++) begin
+        mark_wr[l][s] = wr_valid[l] && in_blk_q[l].marker && (in_blk_q[l].slot == SLOT_W'(s));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Banks and rings
+  // ==========================================================================
+
+  logic                                        align_load;
+  logic                                        take;
+  logic                                        rd_valid;
+  logic   [SLOT_W-1:0]                         rd_slot;
+  logic   [ LANES-1:0][SLOTS-1:0][DEPTH_W-1:0] occ;
+  logic   [ LANES-1:0][SLOTS-1:0]              nonempty;
+  logic   [ LANES-1:0][SLOTS-1:0]              over;
+  logic   [ LANES-1:0][SLOTS-1:0]              age_ok;
+  block_t [ LANES-1:0]                         rd_blk;
+  tag_t   [ LANES-1:0]                         rd_tag;
+  logic   [ LANES-1:0]                         rd_marker;
+  logic   [ LANES-1:0]                         rd_perr;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_bank
+    logic   [ADDR_W-1:0] waddr;
+    logic   [ADDR_W-1:0] raddr;
+    entry_t              wr_entry;
+    entry_t              rd_entry;
+
+    mtsu_deskew_ring #(
+        .CFG(CFG)
+    ) u_ring (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .wr_valid (wr_valid[l]),
+        .wr_slot  (in_blk_q[l].slot),
+        .wr_marker(in_blk_q[l].marker),
+        .waddr    (waddr),
+        .aligned  (aligned),
+        .load     (align_load),
+        .take     (take),
+        .rd_valid (rd_valid),
+        .rd_slot  (rd_slot),
+        .raddr    (raddr),
+        .occ      (occ[l]),
+        .nonempty (nonempty[l]),
+        .over     (over[l]),
+        .age_ok   (age_ok[l])
+    );
+
+    assign wr_entry.blk    = in_blk_q[l].blk;
+    assign wr_entry.tag    = in_blk_q[l].tag;
+    assign wr_entry.marker = in_blk_q[l].marker;
+    assign wr_entry.par    = parity(in_blk_q[l].blk, in_blk_q[l].marker, in_blk_q[l].tag);
+
+    mtsu_ram_1r1w #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .clk  (clk),
+        .we   (wr_valid[l]),
+        .waddr(waddr),
+        .wdata(wr_entry),
+        .re   (rd_valid),
+        .raddr(raddr),
+        .rdata(rd_entry)
+    );
+
+    assign rd_blk[l]    = rd_entry.blk;
+    assign rd_tag[l]    = rd_entry.tag;
+    assign rd_marker[l] = rd_entry.marker;
+    assign rd_perr[l]   = |(rd_entry.par ^ parity(rd_entry.blk, rd_entry.marker, rd_entry.tag));
+  end
+
+  // ==========================================================================
+  // Alignment
+  // ==========================================================================
+
+  logic                             round_fault;
+  logic [PCS_LANES-1:0][LANE_W-1:0] bank_of;
+  logic [PCS_LANES-1:0][SLOT_W-1:0] slot_of;
+
+  mtsu_deskew_align #(
+      .CFG(CFG)
+  ) u_align (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     (enable),
+      .map        (map),
+      .mark_wr    (mark_wr),
+      .age_ok     (age_ok),
+      .over       (over),
+      .round_fault(round_fault),
+      .aligned    (aligned),
+      .load       (align_load),
+      .fault      (fault),
+      .bank_of    (bank_of),
+      .slot_of    (slot_of)
+  );
+
+  // ==========================================================================
+  // Round reader
+  // ==========================================================================
+
+  mtsu_deskew_reader u_reader (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .aligned    (aligned),
+      .nonempty   (nonempty),
+      .occ        (occ),
+      .bank_of    (bank_of),
+      .slot_of    (slot_of),
+      .take       (take),
+      .rd_valid   (rd_valid),
+      .rd_slot    (rd_slot),
+      .rd_blk     (rd_blk),
+      .rd_tag     (rd_tag),
+      .rd_marker  (rd_marker),
+      .rd_perr    (rd_perr),
+      .out_valid  (out_valid),
+      .out_ready  (out_ready),
+      .out_word   (out_word),
+      .round_fault(round_fault),
+      .perr       (perr),
+      .skew       (skew)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CFG.deskew_depth >= 16 && CFG.deskew_depth <= 128)
+    else $fatal(1, "deskew depth out of range");
+    assert (RING_DEPTH < (1 << DEPTH_W))
+    else $fatal(1, "ring occupancy does not fit the depth field");
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_check
+    a_in_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid_q[l] |-> int'(in_blk_q[l].slot) < SLOTS);
+  end
+
+  a_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !out_valid && !aligned && !fault);
+  a_valid_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> aligned);
+  a_fault_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) fault |-> !aligned && !out_valid);
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> aligned);
+`endif
+
+endmodule
