@@ -276,10 +276,10 @@ package mtsu_pkg;
   };
 
   localparam trk_cfg_t TRK_CFG_DEFAULT = '{
-    kp_shift:     5'd8,
-    ki_shift:     5'd16,
-    resid_thresh: 16'd13107,
-    settle:       20'd32768
+    kp_shift:     5'd9,
+    ki_shift:     5'd20,
+    resid_thresh: 16'd6554,
+    settle:       20'd16384
   };
 
   localparam tod_cfg_t TOD_CFG_DEFAULT = '{
