@@ -100,6 +100,16 @@ frame's end. The end record queue and the descriptor queue each hold
 ``CFG.desc_depth`` entries and share one index, so the committer never
 stalls.
 
+End records are read ahead into a 4-entry fetch FIFO at up to one per cycle,
+and the committed descriptor is registered before it is written. No RAM
+output reaches a RAM input in the same cycle, and the committer resolves up
+to one frame per cycle. While no record waits in the fetch FIFO, a stamp is
+compared with the resolved number only after every written end record has
+been fetched, because that number already counts the records in flight. The
+commit pointer seen by the reader moves with the descriptor write, so a
+descriptor can be fetched at the earliest in the fifth cycle after its end
+record is written.
+
 4.7.5 Reader and TUSER
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -137,6 +147,7 @@ Store             Depth                   Width   Kind
 ================= ======================= ======= =================================
 Frame buffer      ``CFG.frame_words``     264     ``mtsu_ram_1r1w``
 End record queue  ``CFG.desc_depth``      50      ``mtsu_ram_1r1w``
+End record fetch  4                       50      ``mtsu_fifo``
 Descriptor queue  ``CFG.desc_depth``      146     ``mtsu_ram_1r1w``
 Write queue       4                       318     flops
 Stamp FIFO        16                      128     ``mtsu_fifo``
@@ -186,4 +197,7 @@ Resync                      One stamp withheld, one ``resync``
 Reset in traffic            Reset mid-frame, a start in the first cycle after it
 =========================== =====================================================
 
-Synthesis and timing of the unit have not been run.
+The unit alone has been synthesized at the slow corner. It meets the clock
+by the layout estimate of synthesis (+25 ps). Under ideal clocks with wire
+loads by fan-out, the stamp FIFO pop path misses by 2 ps. Layout has not been
+run.

@@ -206,8 +206,9 @@ STEP_CTRL with ISSUE set copies the three registers and NEG (from the same
 write) into the step request and raises ``step_valid`` for exactly one
 cycle, the cycle after the write takes effect. NEG set subtracts the amount
 from the time of day. The step registers may be rewritten at once, because
-the request holds its own copy. STEP_CTRL.BUSY is set for 16 cycles from
-the cycle of the pulse, and a write of ISSUE while it is set is refused with
+the request holds its own copy. STEP_CTRL.BUSY is set for 32 cycles from
+the cycle of the pulse, which covers the time the time-of-day counter
+takes to apply a step, and a write of ISSUE while it is set is refused with
 SLVERR and changes nothing. ISSUE reads as zero.
 
 5.7 Concurrent requests

@@ -38,6 +38,22 @@ module mtsu_frame_commit
   localparam int STAMP_DEPTH = 16;
   localparam int STAMP_CNT_W = $clog2(STAMP_DEPTH + 1);
 
+  // one RAM read latency plus one registered credit, for one record a cycle
+  localparam int FETCH_DEPTH = 4;
+  localparam int FETCH_CNT_W = $clog2(FETCH_DEPTH + 1);
+
+  function automatic logic [DESC_ADDR_W:0] next_ptr(input logic [DESC_ADDR_W:0] ptr);
+    logic [DESC_ADDR_W:0] next;
+    next = ptr;
+    if (int'(ptr[DESC_ADDR_W-1:0]) == CFG.desc_depth - 1) begin
+      next[DESC_ADDR_W-1:0] = '0;
+      next[DESC_ADDR_W]     = !ptr[DESC_ADDR_W];
+    end else begin
+      next[DESC_ADDR_W-1:0] = ptr[DESC_ADDR_W-1:0] + 1'b1;
+    end
+    return next;
+  endfunction
+
   // ==========================================================================
   // Stamp FIFO
   // ==========================================================================
@@ -65,111 +81,176 @@ module mtsu_frame_commit
   );
 
   // ==========================================================================
-  // Pairing
+  // End record fetch
   // ==========================================================================
 
-  // The end record pointer and the resolved number are delayed one cycle
-  // together, so a record read from the RAM is always one already written.
-  logic        [  DESC_ADDR_W:0] end_ptr_q;
-  logic        [      NUM_W-1:0] resolved_q;
-  logic        [DESC_ADDR_W-1:0] cm_idx_q;
-  logic                          cm_lap_q;
-  logic                          pending;
-  logic signed [      NUM_W-1:0] num_diff;
-  logic signed [      NUM_W-1:0] resolved_diff;
-  logic                          match;
-  logic                          stale;
-  logic                          ahead;
-  logic                          advance;
-  logic        [DESC_ADDR_W-1:0] cm_idx_next;
-  logic                          cm_lap_next;
+  // Records are read ahead into flops, so the pairing logic never starts at
+  // the RAM output. A record is read no earlier than the cycle after its
+  // write, which the RAM returns as written.
+  logic     [  DESC_ADDR_W:0] fetch_ptr_q;
+  logic                       fetch_inflight_q;
+  logic                       fetch;
+  logic                       fetched_all;
+  logic                       rec_valid;
+  end_rec_t                   rec;
+  logic                       rec_pop;
+  logic                       rec_ready;
+  logic     [FETCH_CNT_W-1:0] rec_count;
 
-  assign pending       = ({cm_lap_q, cm_idx_q} != end_ptr_q);
-  assign num_diff      = head.num - end_rdata.num;
-  assign resolved_diff = head.num - resolved_q;
+  assign fetch = (fetch_ptr_q != end_ptr)
+              && ((int'(rec_count) + int'(fetch_inflight_q)) < FETCH_DEPTH);
+  assign fetched_all = (fetch_ptr_q == end_ptr) && !fetch_inflight_q;
+  assign end_re = fetch;
+  assign end_raddr = fetch_ptr_q[DESC_ADDR_W-1:0];
 
-  assign match         = head_valid && pending && (num_diff == '0);
-  assign ahead         = head_valid && pending && (num_diff > 0);
-  assign stale         = head_valid && (pending ? (num_diff < 0) : (resolved_diff < 0));
-  assign advance       = match || ahead;
-  assign head_pop      = match || stale;
-
-  always_comb begin
-    cm_idx_next = cm_idx_q;
-    cm_lap_next = cm_lap_q;
-    if (advance) begin
-      if (int'(cm_idx_q) == CFG.desc_depth - 1) begin
-        cm_idx_next = '0;
-        cm_lap_next = !cm_lap_q;
-      end else begin
-        cm_idx_next = cm_idx_q + 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_ptr_q      <= '0;
+      fetch_inflight_q <= 1'b0;
+    end else begin
+      fetch_inflight_q <= fetch;
+      if (fetch) begin
+        fetch_ptr_q <= next_ptr(fetch_ptr_q);
       end
     end
   end
 
-  assign end_re     = 1'b1;
-  assign end_raddr  = cm_idx_next;
-  assign commit_ptr = {cm_lap_q, cm_idx_q};
+  mtsu_fifo #(
+      .WIDTH($bits(end_rec_t)),
+      .DEPTH(FETCH_DEPTH)
+  ) u_rec_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (fetch_inflight_q),
+      .in_ready (rec_ready),
+      .in_data  (end_rdata),
+      .out_valid(rec_valid),
+      .out_ready(rec_pop),
+      .out_data (rec),
+      .count    (rec_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_ptr_q  <= '0;
-      resolved_q <= '0;
-      cm_idx_q   <= '0;
-      cm_lap_q   <= 1'b0;
-      frame      <= 1'b0;
-      frame_err  <= 1'b0;
-      trunc      <= 1'b0;
-      resync     <= 1'b0;
-    end else begin
-      end_ptr_q  <= end_ptr;
-      resolved_q <= resolved;
-      cm_idx_q   <= cm_idx_next;
-      cm_lap_q   <= cm_lap_next;
-      frame      <= advance;
-      frame_err  <= advance && end_rdata.err;
-      trunc      <= advance && end_rdata.trunc;
-      resync     <= ahead;
-    end
-  end
+  // ==========================================================================
+  // Pairing
+  // ==========================================================================
+
+  // With no record waiting, a stamp is judged against the resolved number
+  // only once every written record has been fetched, because the resolved
+  // number already counts a record still in flight.
+  logic signed [NUM_W-1:0] num_diff;
+  logic signed [NUM_W-1:0] resolved_diff;
+  logic                    match;
+  logic                    stale;
+  logic                    ahead;
+  logic                    advance;
+
+  assign num_diff = head.num - rec.num;
+  assign resolved_diff = head.num - resolved;
+
+  assign match = head_valid && rec_valid && (num_diff == '0);
+  assign ahead = head_valid && rec_valid && (num_diff > 0);
+  assign stale = head_valid && (rec_valid ? (num_diff < 0) : (fetched_all && (resolved_diff < 0)));
+  assign advance = match || ahead;
+  assign head_pop = match || stale;
+  assign rec_pop = advance;
 
   // ==========================================================================
   // Descriptor write
   // ==========================================================================
 
-  always_comb begin
-    desc_wdata           = '0;
-    desc_wdata.addr      = end_rdata.addr;
-    desc_wdata.len       = end_rdata.len;
-    desc_wdata.last_beat = end_rdata.last_beat;
-    desc_wdata.err       = end_rdata.err;
-    desc_wdata.trunc     = end_rdata.trunc;
-    desc_wdata.status    = STAT_INVALID;
-    if (match) begin
-      desc_wdata.sec    = head.sec;
-      desc_wdata.ns     = head.ns;
-      desc_wdata.frac   = head.frac;
-      desc_wdata.epoch  = head.epoch;
-      desc_wdata.status = head.status;
+  // The descriptor is registered before the RAM write, and the commit
+  // pointer moves with the write, so the reader never fetches it early. The
+  // register loads whenever a record waits and the time fields are cleared
+  // after it, to keep the pairing result off the wide enable.
+  logic                  desc_we_q;
+  logic                  match_q;
+  desc_t                 desc_q;
+  logic  [DESC_ADDR_W:0] commit_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_we_q    <= 1'b0;
+      match_q      <= 1'b0;
+      commit_ptr_q <= '0;
+      frame        <= 1'b0;
+      frame_err    <= 1'b0;
+      trunc        <= 1'b0;
+      resync       <= 1'b0;
+    end else begin
+      desc_we_q <= advance;
+      match_q   <= match;
+      frame     <= advance;
+      frame_err <= advance && rec.err;
+      trunc     <= advance && rec.trunc;
+      resync    <= ahead;
+      if (desc_we_q) begin
+        commit_ptr_q <= next_ptr(commit_ptr_q);
+      end
     end
   end
 
-  assign desc_we    = advance;
-  assign desc_waddr = cm_idx_q;
+  always_ff @(posedge clk) begin
+    if (rec_valid) begin
+      desc_q.addr      <= rec.addr;
+      desc_q.len       <= rec.len;
+      desc_q.last_beat <= rec.last_beat;
+      desc_q.err       <= rec.err;
+      desc_q.trunc     <= rec.trunc;
+      desc_q.sec       <= head.sec;
+      desc_q.ns        <= head.ns;
+      desc_q.frac      <= head.frac;
+      desc_q.epoch     <= head.epoch;
+      desc_q.status    <= head.status;
+    end
+  end
+
+  always_comb begin
+    desc_wdata = desc_q;
+    if (!match_q) begin
+      desc_wdata.sec    = '0;
+      desc_wdata.ns     = '0;
+      desc_wdata.frac   = '0;
+      desc_wdata.epoch  = '0;
+      desc_wdata.status = STAT_INVALID;
+    end
+  end
+
+  assign desc_we    = desc_we_q;
+  assign desc_waddr = commit_ptr_q[DESC_ADDR_W-1:0];
+  assign commit_ptr = commit_ptr_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  function automatic int ring_distance(input logic [DESC_ADDR_W:0] from_ptr,
+                                       input logic [DESC_ADDR_W:0] to_ptr);
+    int distance;
+    distance = int'(to_ptr[DESC_ADDR_W-1:0]) - int'(from_ptr[DESC_ADDR_W-1:0]);
+    if (to_ptr[DESC_ADDR_W] != from_ptr[DESC_ADDR_W]) begin
+      distance += CFG.desc_depth;
+    end
+    return distance;
+  endfunction
+
   a_stamp_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) stamp_valid |-> fifo_ready);
+  a_rec_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_inflight_q |-> rec_ready);
   a_start_number_match :
   assert property (@(posedge clk) disable iff (!rst_n) !ahead);
-  a_pending_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (end_ptr_q[DESC_ADDR_W] == cm_lap_q) ? (end_ptr_q[DESC_ADDR_W-1:0] >= cm_idx_q)
-                                         : (end_ptr_q[DESC_ADDR_W-1:0] <= cm_idx_q));
+  a_fetch_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_distance(
+      fetch_ptr_q, end_ptr
+  ) >= 0 && ring_distance(
+      fetch_ptr_q, end_ptr
+  ) <= CFG.desc_depth);
+  a_commit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_distance(
+      commit_ptr_q, fetch_ptr_q
+  ) == int'(rec_count) + int'(fetch_inflight_q) + int'(desc_we_q));
   a_stamp_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) <= STAMP_DEPTH);
 `endif

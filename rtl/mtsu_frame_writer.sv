@@ -264,7 +264,10 @@ module mtsu_frame_writer
   assign len_sum = len_q + (LEN_W + 1)'(seg_old_bytes_q);
   assign over_next = over_q || (len_sum > {1'b0, max_q});
   assign len_out = over_next ? max_q : len_sum[LEN_W-1:0];
-  assign quiet = seg_cancel_q || (len_out == '0);
+  // A frame is empty exactly when nothing was added, because the limit is
+  // never below 64. Testing that directly keeps the length add off the
+  // drop decision.
+  assign quiet = seg_cancel_q || (!over_q && (len_q == '0) && (seg_old_bytes_q == '0));
 
   // One queue slot is always kept back for the end entry of an open frame.
   assign qfree = QCNT_W'(QUEUE_DEPTH) - qcount_q + QCNT_W'(qcount_q != '0);
@@ -517,6 +520,9 @@ module mtsu_frame_writer
   a_sof_while_open :
   assert property (@(posedge clk) disable iff (!rst_n)
     seg_valid_q && seg_sof_q && !seg_eof_q |-> state_q == FR_IDLE);
+  a_quiet_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    is_open |-> quiet == (seg_cancel_q || (len_out == '0)));
   a_empty_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
     ending && (state_q == FR_OPEN) && !seg_cancel_q |-> len_out != '0);

@@ -57,6 +57,10 @@ module mtsu_regs_port
   localparam int COUNTERS = SLOT_COUNT + LANES + EVENTS;
   localparam int CNT_IDX_W = $clog2(COUNTERS);
   localparam int MAX_LEN_RST = 9600;
+  localparam int HALF_W = CNT_W / 2;
+
+  // low half value after which the next event carries
+  localparam logic [HALF_W-1:0] LO_LAST = {{(HALF_W - 1) {1'b1}}, 1'b0};
 
   // counter index of the first Gray jump and of the port events
   localparam int C_GRAY = SLOT_COUNT;
@@ -133,9 +137,12 @@ module mtsu_regs_port
 
   // Events are registered before they count, so an event in the cycle of a
   // read's address handshake is not in the value that read returns.
-  logic [COUNTERS-1:0]            event_q;
-  logic [COUNTERS-1:0][CNT_W-1:0] count_q;
-  logic [COUNTERS-1:0]            event_in;
+  logic [COUNTERS-1:0]             event_q;
+  logic [COUNTERS-1:0][HALF_W-1:0] count_lo_q;
+  logic [COUNTERS-1:0][HALF_W-1:0] count_hi_q;
+  logic [COUNTERS-1:0]             carry_q;
+  logic [COUNTERS-1:0][ CNT_W-1:0] count;
+  logic [COUNTERS-1:0]             event_in;
 
   assign event_in = {
     port_evt.stamp_invalid,
@@ -152,17 +159,32 @@ module mtsu_regs_port
     port_evt.mismatch
   };
 
+  // The carry is registered one event early (carry_q is set while the low
+  // half is all ones), so both halves step on the same edge and a read always
+  // sees the exact count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_q <= '0;
-      count_q <= '0;
+      event_q    <= '0;
+      count_lo_q <= '0;
+      count_hi_q <= '0;
+      carry_q    <= '0;
     end else begin
       event_q <= event_in;
       for (int c = 0; c < COUNTERS; c++) begin
         if (event_q[c]) begin
-          count_q[c] <= count_q[c] + 1'b1;
+          count_lo_q[c] <= count_lo_q[c] + 1'b1;
+          carry_q[c]    <= (count_lo_q[c] == LO_LAST);
+          if (carry_q[c]) begin
+            count_hi_q[c] <= count_hi_q[c] + 1'b1;
+          end
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < COUNTERS; c++) begin
+      count[c] = {count_hi_q[c], count_lo_q[c]};
     end
   end
 
@@ -223,7 +245,7 @@ module mtsu_regs_port
         ) || in_range(
             rd_word, W_EVENT, EVENTS
         )) begin
-      rd_value = count_q[rd_count_idx];
+      rd_value = count[rd_count_idx];
     end else begin
       case (rd_word)
         W_CTRL:        rd_value = DATA_W'(cfg_q.enable);
@@ -269,11 +291,13 @@ module mtsu_regs_port
 `ifndef SYNTHESIS
   for (genvar c = 0; c < COUNTERS; c++) begin : g_count_check
     a_counter_step :
-    assert property (@(posedge clk) disable iff (!rst_n) count_q[c] == $past(
-        count_q[c]
+    assert property (@(posedge clk) disable iff (!rst_n) count[c] == $past(
+        count[c]
     ) + CNT_W'($past(
         event_q[c]
     )));
+    a_carry_armed :
+    assert property (@(posedge clk) disable iff (!rst_n) carry_q[c] == (count_lo_q[c] == '1));
   end
   a_hit_only_on_read :
   assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> $past(rd_en));

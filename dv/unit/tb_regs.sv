@@ -852,6 +852,30 @@ module tb;
     if (last_rdata !== count_new + 1) fail("event one cycle before the read was not counted");
   endtask
 
+  // Drop events on every cycle bring DROP_CNT of port 0 up to the carry
+  // between its 16-bit halves, then random events and back-to-back reads
+  // cover the crossing.
+  task automatic test_counter_carry();
+    int idx;
+    idx        = counter_index('h250);
+    evt_random = 1'b0;
+    gap_max    = 0;
+    stall_max  = 0;
+    @(posedge clk);
+    evt[0].drop <= 1'b1;
+    while ((cnt[0][idx] & 'hffff) < 'hfff8) @(posedge clk);
+    for (int i = 0; i < 32; i++) begin
+      evt[0].drop <= 1'($urandom_range(1));
+      post_read('h1250);
+      @(posedge clk);
+    end
+    evt[0].drop <= 1'b0;
+    drain();
+    if ((cnt[0][idx] & 'hffff) >= 'hfff8) fail("carry window did not cross the half boundary");
+    post_read('h1250);
+    drain();
+  endtask
+
   task automatic test_irq();
     logic [31:0] v;
     int          h;
@@ -931,11 +955,11 @@ module tb;
     if (v !== 32'h8000_0002) fail($sformatf("STEP_CTRL while busy 0x%08x", v));
 
     // last busy cycle refuses, first free cycle accepts
-    access_at(pulse + 13, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    access_at(pulse + 29, 1'b1, 'h009c, 32'h1, -1, 0, h);
     drain();
     if (last_bresp !== SLVERR) fail("request in the last busy cycle not refused");
     if (step_seen != seen + 1) fail("refused request pulsed");
-    repeat (20) @(posedge clk);
+    repeat (36) @(posedge clk);
     write_reg('h0090, 32'd5);
     if (step.ns !== 30'd123456789) fail("issued step changed by a register write");
     access_at(-1, 1'b1, 'h009c, 32'h1, -1, 0, h);
@@ -944,7 +968,7 @@ module tb;
     if (last_bresp !== OKAY || step_seen != seen + 2) fail("second step missing");
     if (step !== step_t'{neg: 1'b0, sec: 48'h0123_89ab_cdef, ns: 30'd5})
       fail("second step value");
-    access_at(pulse + 14, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    access_at(pulse + 30, 1'b1, 'h009c, 32'h1, -1, 0, h);
     drain();
     if (last_bresp !== OKAY || step_seen != seen + 3) fail("request count_new busy refused");
     read_reg('h009c, v);
@@ -1012,6 +1036,8 @@ module tb;
     test_read_write_order();
     $display("cycle %0d: counter and event", cyc);
     test_counter_same_cycle();
+    $display("cycle %0d: counter carry", cyc);
+    test_counter_carry();
     $display("cycle %0d: interrupts", cyc);
     test_irq();
     $display("cycle %0d: step request", cyc);
