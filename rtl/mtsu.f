@@ -5,15 +5,32 @@ rtl/mtsu_clk_gate.sv
 rtl/mtsu_ram_1r1w.sv
 rtl/mtsu_cdc_fifo.sv
 rtl/mtsu_fifo.sv
+rtl/mtsu_lane_demux.sv
+rtl/mtsu_lane_gearbox.sv
 rtl/mtsu_lane_rx.sv
 rtl/mtsu_marker_lock.sv
 rtl/mtsu_marker_round.sv
+rtl/mtsu_deskew_ring.sv
+rtl/mtsu_deskew_align.sv
+rtl/mtsu_deskew_reader.sv
 rtl/mtsu_deskew.sv
+rtl/mtsu_descrambler.sv
 rtl/mtsu_pcs_decode.sv
 rtl/mtsu_lane_tracker.sv
+rtl/mtsu_stamp_add.sv
+rtl/mtsu_stamp_map.sv
+rtl/mtsu_stamp_offsets.sv
+rtl/mtsu_stamp_convert.sv
 rtl/mtsu_stamp.sv
+rtl/mtsu_frame_writer.sv
+rtl/mtsu_frame_commit.sv
+rtl/mtsu_frame_reader.sv
 rtl/mtsu_frame_out.sv
+rtl/mtsu_tod_pps.sv
 rtl/mtsu_tod.sv
+rtl/mtsu_axil_slave.sv
+rtl/mtsu_regs_global.sv
+rtl/mtsu_regs_port.sv
 rtl/mtsu_regs.sv
 rtl/mtsu_port.sv
 rtl/mtsu_top.sv

@@ -22,7 +22,7 @@ module mtsu_cdc_fifo #(
 
   localparam int ADDR_W = PTR_W - 1;
 
-  function automatic logic [PTR_W-1:0] bin2gray(input logic [PTR_W-1:0] b);
+  function automatic logic [PTR_W-1:0] ptr2gray(input logic [PTR_W-1:0] b);
     return b ^ (b >> 1);
   endfunction
 
@@ -62,7 +62,7 @@ module mtsu_cdc_fifo #(
       wgray_q <= '0;
     end else if (push) begin
       wptr_q  <= wptr_q + 1'b1;
-      wgray_q <= bin2gray(wptr_q + 1'b1);
+      wgray_q <= ptr2gray(wptr_q + 1'b1);
     end
   end
 
@@ -95,7 +95,7 @@ module mtsu_cdc_fifo #(
       rgray_q <= '0;
     end else if (pop) begin
       rptr_q  <= rptr_q + 1'b1;
-      rgray_q <= bin2gray(rptr_q + 1'b1);
+      rgray_q <= ptr2gray(rptr_q + 1'b1);
     end
   end
 

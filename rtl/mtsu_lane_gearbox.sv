@@ -40,10 +40,6 @@ module mtsu_lane_gearbox
   localparam logic [POS_W-1:0] POS_OLD = POS_W'(SER_W + HDR_W);
   localparam logic [POS_W-1:0] POS_SPAN = POS_W'(SER_W + 1);
 
-  function automatic logic [HCNT_W-1:0] bin2gray(input logic [HCNT_W-1:0] b);
-    return b ^ (b >> 1);
-  endfunction
-
   // ==========================================================================
   // Slot state ring
   // ==========================================================================

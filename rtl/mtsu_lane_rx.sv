@@ -31,19 +31,6 @@ module mtsu_lane_rx
   localparam int FIFO_DEPTH = 8;
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SLOTS - 1);
 
-  function automatic logic [CYCLE_W-1:0] bin2gray(input logic [CYCLE_W-1:0] b);
-    return b ^ (b >> 1);
-  endfunction
-
-  function automatic logic [HCNT_W-1:0] gray2bin(input logic [HCNT_W-1:0] g);
-    logic [HCNT_W-1:0] b;
-    b[HCNT_W-1] = g[HCNT_W-1];
-    for (int i = HCNT_W - 2; i >= 0; i--) begin
-      b[i] = b[i+1] ^ g[i];
-    end
-    return b;
-  endfunction
-
   // ==========================================================================
   // Resets
   // ==========================================================================

@@ -111,15 +111,6 @@ module mtsu_lane_tracker
     .q    (gray_sync)
   );
 
-  function automatic logic [CYCLE_W-1:0] gray2bin(input logic [CYCLE_W-1:0] g);
-    logic [CYCLE_W-1:0] b;
-    b[CYCLE_W-1] = g[CYCLE_W-1];
-    for (int i = CYCLE_W - 2; i >= 0; i--) begin
-      b[i] = b[i+1] ^ g[i];
-    end
-    return b;
-  endfunction
-
   // The synchronizer output in the cycle after edge k + 1 holds the count
   // sampled at edge k, so the time base is delayed one cycle to match.
   always_ff @(posedge clk or negedge rst_n) begin

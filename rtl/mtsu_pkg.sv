@@ -108,6 +108,25 @@ package mtsu_pkg;
   localparam logic [UI_W-1:0]   UI_NOMINAL   = 36'd42647723744;
 
   // ==========================================================================
+  // Gray code of lane counters
+  // ==========================================================================
+
+  localparam int GRAY_W = 16;
+
+  function automatic logic [GRAY_W-1:0] bin2gray(input logic [GRAY_W-1:0] b);
+    return b ^ (b >> 1);
+  endfunction
+
+  function automatic logic [GRAY_W-1:0] gray2bin(input logic [GRAY_W-1:0] g);
+    logic [GRAY_W-1:0] b;
+    b[GRAY_W-1] = g[GRAY_W-1];
+    for (int i = GRAY_W - 2; i >= 0; i--) begin
+      b[i] = b[i+1] ^ g[i];
+    end
+    return b;
+  endfunction
+
+  // ==========================================================================
   // Lane path
   // ==========================================================================
 

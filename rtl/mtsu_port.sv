@@ -52,6 +52,17 @@ module mtsu_port
 
   trk_t [LANES-1:0]                    trk;
   logic [LANES-1:0]                    trk_reacq;
+  logic [RATE_W-1:0]                   rate_q;
+
+  // The rate word reaches eight trackers from one register, so each port
+  // takes its own copy to keep the fan-out out of the multiply stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_q <= RATE_NOMINAL;
+    end else begin
+      rate_q <= rate;
+    end
+  end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     mtsu_lane_rx #(
@@ -95,7 +106,7 @@ module mtsu_port
       .rst_n     (rst_n),
       .trk_cfg   (trk_cfg),
       .tb        (tod.tb),
-      .rate      (rate),
+      .rate      (rate_q),
       .lane_gray (lane_gray[l]),
       .trk       (trk[l]),
       .reacq     (trk_reacq[l]),
