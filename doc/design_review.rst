@@ -1,0 +1,163 @@
+==================================
+Melfi-TSU Design Review Findings
+==================================
+
+1. Method
+=========
+
+The microarchitecture plan was read against the requirements by reviewers
+who had no part in it. They worked concrete cases through the plan (requests
+that meet on one state, full queues, errors and resets in mid-operation) and
+recomputed its budgets. Only faults shown by a failing case were kept. The
+plan was fixed before the RTL was written, and a second reading of the fixed
+plan added the cases of section 3.
+
+2. Findings on the plan
+=======================
+
+The following table lists each finding, its fix and the test or run that
+covers it. Test names refer to ``dv/tests/list.txt`` and unit testbenches to
+``dv/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A Gray jump or lane reset on the physical lane that carries the
+       reference marker, or a parity error in a marker word, shifts every
+       lane's deskew offset by 1 ns or more while stamps on healthy lanes stay
+       marked valid for a marker interval.
+     - high
+     - Offset sets carry the worst tracker status of the round and are
+       invalid after a marker parity error. A set replaces the old one only
+       when complete. A port fault, a realignment or a tracker restart clears
+       the offsets. Stamp status combines the lane's tracker and the set.
+     - ``lane_reset_earliest``, ``marker_parity``
+   * - 2
+     - A start block followed at once by a sync-header error or a port fault
+       opens a frame with no data. Pairing by order then gives every later
+       frame its predecessor's stamp, marked valid.
+     - high
+     - Starts are numbered and every opened frame ends with exactly one end
+       or cancel record. Empty frames are cancelled with their stamps. The
+       committer checks the numbers.
+     - ``start_then_error``, ``fault_after_start``, committer assertion
+   * - 3
+     - A 20 us step moves every later PPS pulse outside an acceptance window
+       anchored in pre-step time, so the servo never leaves holdover.
+     - high
+     - The validation anchor is held in the time base, which is never
+       stepped, and moves after K consistent pulses.
+     - Not built yet. The rule is in the interface specification, section 8.
+   * - 4
+     - Coming out of holdover, a step overwrites the frequency term with the
+       slope of the step samples, which is near zero, and a second step
+       follows.
+     - medium
+     - Superseded by case 3.1 below.
+     - Not built yet.
+   * - 5
+     - Latency or asymmetry applied only when no start is in flight never
+       applies under line-rate traffic, and applied at a gap it makes stamps
+       decrease within an epoch.
+     - medium
+     - New values apply in the conversion stage with a zero-size step, so
+       the stamps that use them carry a new epoch.
+     - ``latency_change``
+   * - 6
+     - Referencing stamps to PCS lane 0 moves every stamp by the delay
+       difference between physical lanes when a retrain moves lane 0.
+     - medium
+     - The round reference is the earliest mapped marker of the round.
+     - ``lane_assign``
+   * - 7
+     - After one gap in the mailbox sequence every later write is rejected.
+     - medium
+     - A rejected number becomes the reference for the next write.
+     - Not built yet. The rule is in the interface specification, section 8.
+   * - 8
+     - Lane fault recovery took two intervals plus a round, and a slot that
+       lost block lock kept marker lock for four more intervals.
+     - medium
+     - Rings keep their latest marker position and alignment uses the round
+       in which the last lane locks. Loss of block lock clears marker lock.
+     - ``lane_fault_recovery``
+   * - 9
+     - The front end adds about 1.7 blocks of latency spread, so legal skew
+       near the deskew depth faults the port in about 10 % of seeds.
+     - medium
+     - The fault is raised above the deskew depth plus three entries.
+     - ``deskew_limit`` at depths 16, 64 and 128, ``tb_deskew``
+   * - 10
+     - Frames of 65 to 70 bytes need more than 75 % of the output cycles.
+     - low
+     - The limit is stated in the interface specification, section 6.3.
+     - ``frames_65``
+   * - 11
+     - A reference period under about 40 us folds a 20 us offset to near
+       zero, so the servo never steps.
+     - low
+     - Offsets are taken modulo the reference period, which is stated.
+     - Not built yet.
+
+3. Second reading
+=================
+
+The following table lists the cases of the second reading of the fixed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 3.1
+     - A converged servo adds the oscillator error to its frequency term again
+       at each step, so a disciplined clock steps repeatedly at its rate
+       clamp.
+     - high
+     - At a step the frequency term is replaced by the slope less the applied
+       rate adjustment.
+     - Not built yet. Rule in the interface specification, section 8.
+   * - 3.2
+     - With the selected reference dead, a change of source waits for a
+       sample of the dead source and never applies.
+     - medium
+     - Servo settings apply whenever the servo is idle, holdover included.
+     - Not built yet. Rule in the interface specification, section 8.
+   * - 3.3
+     - One bit error in one alignment marker makes a mixed round, a port
+       fault and a lost marker interval of frames.
+     - high
+     - Locked slots mark markers by position and count the mismatch. A port
+       fault needs marker positions that disagree.
+     - ``marker_bit_error``, ``tb_deskew``
+   * - 3.4
+     - A lane counter frozen by a long lane reset or a stopped clock resumes
+       with legal steps, so the tracker never restarts and winds up.
+     - high
+     - A count unchanged for four core samples drops acquisition, and a fresh
+       acquisition starts when it moves.
+     - ``lane_clock_stop``, ``tb_lane_tracker``
+   * - 3.5
+     - A 64-bit time base with 40 fraction bits wraps every 16.8 ms, so PPS
+       validation at a 1 s period accepts false pulses.
+     - medium
+     - The time base has 48 integer bits and all 40 fraction bits of the
+       rate, and its upper 64 bits are published.
+     - ``pps_default_period``
+   * - 3.6
+     - A PPS edge just before a core edge is captured a full cycle late by a
+       synchronizer with fixed delay.
+     - medium
+     - Sample on both edges and let the TDC code select the sample.
+     - Not built yet. Rule in the interface specification, section 8.
