@@ -1,0 +1,221 @@
+==========================
+Melfi-TSU Formal Proofs
+==========================
+
+1. Method
+=========
+
+Four units are proved with SymbiYosys at small sizes: the single-clock FIFO
+``mtsu_fifo``, the register slave ``mtsu_axil_slave``, the decoder
+``mtsu_pcs_decode`` and the dual-clock FIFO ``mtsu_cdc_fifo``. Each unit is
+wrapped, unchanged, by a harness in ``formal/`` that drives its inputs, keeps
+a reference state and states the properties. Under the macro ``FORMAL`` the
+inputs are free, and the reset is forced in the first cycle and free after
+it, so a reset may come at any later cycle, in mid-traffic included. Without the macro the
+same harness is a simulation top with a random stimulus.
+
+The FIFOs and the register slave do not look at the data they carry, so a
+one-bit mark is enough to prove order. One word (or one transfer number,
+chosen freely by the prover) carries a one and all others a zero. A property
+that the marked word leaves at exactly its place, and that no other word
+carries a one, then holds for every word. This covers loss, duplication and
+reordering.
+
+The prover reads the RTL through ``read_slang``, which accepts immediate
+assertions and a clocked ``assert property`` of one expression. Every
+property is therefore written twice in its harness, once in that form for
+the prover and once as concurrent SVA for the simulator. The concurrent forms run
+with seed 1, together with the assertions at the end of each unit.
+
+``make formal`` runs every proof and then the four simulation runs. A proof
+passes only when SymbiYosys reports PASS. A failure, an unknown result, a
+timeout (120 s per proof) or a tool that cannot run fails the target. Logs
+and a summary are written to ``build/formal``.
+
+2. Proofs
+=========
+
+The following table lists the proofs. All of them are unbounded. The PDR
+engine of ABC finds an inductive invariant, and the k-induction of the
+dual-clock FIFO closes at depth 16.
+
+===================== =============== ================================= ==================
+Proof (file, task)    Unit            Size                              Engine
+===================== =============== ================================= ==================
+mtsu_fifo.sby, depth3 mtsu_fifo       DEPTH 3, WIDTH 1                  abc pdr
+mtsu_fifo.sby, depth4 mtsu_fifo       DEPTH 4, WIDTH 1                  abc pdr
+mtsu_axil_slave.sby   mtsu_axil_slave as built (WR_DEPTH 2, RD_DEPTH 4) abc pdr
+mtsu_pcs_decode.sby   mtsu_pcs_decode as built, descrambler cut         abc pdr
+mtsu_cdc_fifo.sby     mtsu_cdc_fifo   DEPTH 4, WIDTH 1, free clocks     smtbmc yices, k 16
+===================== =============== ================================= ==================
+
+3. Properties
+=============
+
+3.1 FIFO
+--------
+
+The reference state counts the words accepted since the last reset or flush
+and, while the marked word is inside, the words ahead of it. A word accepted
+in the cycle of a flush is discarded with the rest, and a word taken from
+the head in that cycle counts as delivered. The following table lists the
+properties.
+
+==================== ================================================================
+Property             Statement
+==================== ================================================================
+count_exact          ``count`` equals the reference level
+count_range          The level never exceeds DEPTH
+in_ready             ``in_ready`` is high exactly when the level is below DEPTH
+out_valid            ``out_valid`` is high exactly when the level is not zero
+mark_inside          While the marked word is inside, fewer words are ahead of it
+                     than the level
+mark_order           The marked word leaves after exactly the words ahead of it
+no_extra             Every other word that leaves is unmarked
+==================== ================================================================
+
+3.2 Register slave
+------------------
+
+Transfers are numbered per channel modulo 8. Those whose number equals a
+free constant are marked: bit 0 of AWADDR, WDATA and ARADDR, the write error
+of the register side, and bit 0 of the read data it returns. Fewer than 8
+transfers are ever open, so one marked transfer is open at most. The
+following table lists the properties.
+
+==================== ================================================================
+Property             Statement
+==================== ================================================================
+reset_ready          AWREADY, WREADY and ARREADY are low while reset is asserted
+reset_quiet          BVALID and RVALID are low while reset is asserted
+write_pair           Each register write joins the address and data of one number
+write_order          Register writes are issued in request order
+b_owed               BVALID is high only while a write has both halves accepted and
+                     no response
+b_order              B responses come in write order, with SLVERR on the marked write
+read_order           Register reads are issued in request order
+r_owed               RVALID is high only while a read has no response
+r_order              Each R response carries the data of the oldest open read
+open_bound           At most 5 writes and 4 reads are open
+b_stable             BVALID and BRESP hold while BREADY is low
+r_stable             RVALID, RRESP and RDATA hold while RREADY is low
+b_progress           With BREADY high, an owed B response waits at most 2 cycles
+r_progress           With RREADY high, an owed R response waits at most 2 cycles
+aw_progress          With BREADY high, an address whose data has been accepted
+                     waits at most 2 cycles for AWREADY
+w_progress           Likewise for write data and WREADY
+ar_progress          With RREADY high, a read address waits at most 2 cycles
+==================== ================================================================
+
+The bound is tight, because a bound of 1 cycle fails ``r_progress``.
+
+3.3 Decoder
+-----------
+
+The reference state is rebuilt from the outputs alone (the frame open, data
+bytes seen, starts counted), so the properties hold for any input word
+sequence. The following table lists the properties.
+
+==================== ================================================================
+Property             Statement
+==================== ================================================================
+eof_open             An eof ends a frame that is open
+sof_closes           A sof while a frame is open comes with the eof of that frame
+eof_first            In a word with both, the eof block is at or before the sof block
+dv_in_frame          Every data block lies in an open frame, before its eof or
+                     after the sof
+abort_closes         After a port fault or a loss of alignment no frame is left open
+cancel_empty         ``eof_cancel`` is set exactly when the frame had no data byte
+cancel_pulse         ``cancel`` pulses exactly with a cancelled eof
+mrk_alone            A marker word never comes with frame data or a start record
+start_sof            ``start_valid`` is high exactly with a sof
+start_num            Start records and sofs carry consecutive numbers from zero
+==================== ================================================================
+
+3.4 Dual-clock FIFO
+-------------------
+
+Both sides enter reset together and each leaves it on its own clock edge, as
+in the lane front end. The clocks are free, so either side may run any
+number of edges while the other stands. Words are numbered on each side, and
+the marked word's number is kept. The following table lists the properties.
+The invariants (pointers to mark_inside) close the induction, and each is a
+property in its own right.
+
+==================== ================================================================
+Property             Statement
+==================== ================================================================
+level_range          Words written less words read never exceed DEPTH
+no_phantom           A word is read only when one was written and not yet read
+mark_order           The marked word is read at exactly its number, and every other
+                     word read is unmarked
+pointers             Binary and Gray pointers of each side match the word counts
+read_chain           Write pointer, read pointer and the two synchronizer stages of
+                     the read pointer stand in order, within DEPTH
+write_chain          Write pointer, the two synchronizer stages of the write pointer
+                     and the read pointer stand in order
+slots                Every stored word still to be read is unmarked, except the marked
+                     word
+mark_inside          The marked word, while unread, lies between the two pointers
+==================== ================================================================
+
+4. Assumptions and abstractions
+===============================
+
+The proofs assume the following of the environment.
+
+* The AXI4-Lite master holds AWVALID, WVALID and ARVALID until accepted.
+* The register side answers reads in order and only while one is owed, and
+  it never lets two cycles in a row pass without an answer while one is
+  owed. The register block, with its fixed read latency of 2 cycles, meets
+  this.
+* The writer of the dual-clock FIFO presents no word while ``wfull`` is high.
+
+The decoder proof cuts out ``mtsu_descrambler``, so its outputs are free and
+any block may decode to any type in any cycle, the first block after a
+restart included. Other input fields (tags, depths, lanes) are free inputs
+that no property reads.
+
+5. Limits
+=========
+
+The decoder proof checks the framing of the output and the start records. It
+does not check that every start block at the input yields a sof, nor the
+data, byte counts or error flags of a frame. A decoder that dropped the
+second part of a split word would still pass. Those are covered by the
+decoder unit test. The register slave is proved with ``rd_rsp_err`` low, and
+the FIFOs with one-bit words only, which is enough because they never look
+at their data. The dual-clock FIFO is proved at DEPTH 4 with resets entered
+together. A reset of one side alone is outside its use.
+
+6. Results
+==========
+
+The following table gives the proof results of one ``make formal`` run. The
+whole target, simulation runs included, took 34 s.
+
+============================= ========== ========
+Proof                         Result     Time
+============================= ========== ========
+mtsu_fifo, depth3             PASS       1 s
+mtsu_fifo, depth4             PASS       1 s
+mtsu_axil_slave               PASS       19 s
+mtsu_pcs_decode               PASS       9 s
+mtsu_cdc_fifo                 PASS       2 s
+============================= ========== ========
+
+The following table gives the simulation runs of the same target, each with
+seed 1. The FIFO harness runs at DEPTH 3.
+
+========================= ======== ============== ===================================
+Harness                   Result   Cycles         Seen
+========================= ======== ============== ===================================
+mtsu_fifo_props           pass     4,000          336 marked words delivered
+mtsu_axil_slave_props     pass     4,000          173 marked writes, 198 marked reads
+mtsu_pcs_decode_props     pass     6,000          2,396 starts, 24 aborts
+mtsu_cdc_fifo_props       pass     6,000 (write)  702 marked words delivered
+========================= ======== ============== ===================================
+
+No proof failed or stayed undecided. The simulation runs include resets in
+mid-traffic, and the decoder run includes port faults and losses of
+alignment.

@@ -1,0 +1,74 @@
+# ============================================================================
+# formal.mk : unit proofs and their simulation run
+# ============================================================================
+
+FORMAL_OUT := $(CURDIR)/build/formal
+
+# proofs as folder/file:task, the task left out where a file has none
+FORMAL_PROOFS := fifo/mtsu_fifo:depth3 \
+                 fifo/mtsu_fifo:depth4 \
+                 axil/mtsu_axil_slave \
+                 pcs/mtsu_pcs_decode \
+                 cdc/mtsu_cdc_fifo
+
+# harness tops and their sources for the simulator
+FORMAL_SIMS := mtsu_fifo_props:rtl/mtsu_fifo.sv,formal/fifo/mtsu_fifo_props.sv \
+               mtsu_axil_slave_props:rtl/mtsu_pkg.sv,rtl/mtsu_fifo.sv,rtl/mtsu_axil_slave.sv,formal/axil/mtsu_axil_slave_props.sv \
+               mtsu_pcs_decode_props:rtl/mtsu_pkg.sv,rtl/mtsu_fifo.sv,rtl/mtsu_descrambler.sv,rtl/mtsu_pcs_decode.sv,formal/pcs/mtsu_pcs_decode_props.sv \
+               mtsu_cdc_fifo_props:rtl/mtsu_sync.sv,rtl/mtsu_cdc_fifo.sv,formal/cdc/mtsu_cdc_fifo_props.sv
+
+.PHONY: formal formal-proofs formal-sims
+
+formal: formal-proofs formal-sims
+
+# ----------------------------------------------------------------------------
+# Proofs
+# ----------------------------------------------------------------------------
+
+# Only a PASS counts. A failure, an unknown result, a timeout or a missing
+# tool fails the target.
+formal-proofs:
+	@mkdir -p $(FORMAL_OUT)
+	@rm -f $(FORMAL_OUT)/summary.txt
+	@pass=0; fail=0; \
+	for p in $(FORMAL_PROOFS); do \
+	  file=$${p%%:*}; task=$${p#*:}; [ "$$task" = "$$p" ] && task=; \
+	  name=$$(basename $$file)$${task:+_$$task}; work=$(FORMAL_OUT)/$$name; \
+	  start=$$(date +%s); \
+	  ( cd formal/$$(dirname $$file) && \
+	    sby -f -d $$work $$(basename $$file).sby $$task ) > $(FORMAL_OUT)/$$name.log 2>&1; \
+	  rc=$$?; status=$$(cat $$work/status 2>/dev/null | cut -d' ' -f1); \
+	  if [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then \
+	    pass=$$((pass + 1)); result=PASS; \
+	  else \
+	    fail=$$((fail + 1)); result="$${status:-ERROR} (rc $$rc)"; \
+	  fi; \
+	  printf '%-28s %-16s %4ss\n' $$name "$$result" $$(( $$(date +%s) - start )) \
+	    | tee -a $(FORMAL_OUT)/summary.txt; \
+	done; \
+	echo "formal: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Concurrent forms in the simulator
+# ----------------------------------------------------------------------------
+
+formal-sims:
+	@mkdir -p $(FORMAL_OUT)/sim
+	@pass=0; fail=0; \
+	for s in $(FORMAL_SIMS); do \
+	  top=$${s%%:*}; files=$$(echo $${s#*:} | tr ',' ' '); \
+	  log=$(FORMAL_OUT)/sim/$$top.log; \
+	  ( cd $(FORMAL_OUT)/sim && \
+	    $(SIM_CMD) $$(for f in $$files; do echo $(CURDIR)/$$f; done) --top $$top --seed 1 ) \
+	    > $$log 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^$$top: " $$log && ! grep -q "ERROR" $$log; then \
+	    pass=$$((pass + 1)); result=PASS; \
+	  else \
+	    fail=$$((fail + 1)); result="FAIL (rc $$rc)"; \
+	  fi; \
+	  printf '%-28s %s\n' $$top "$$result"; \
+	done; \
+	echo "formal-sims: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
