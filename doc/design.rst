@@ -93,8 +93,10 @@ block boundary.
 
 ``mtsu_marker_lock`` forwards every block it receives, in order, with a fixed
 latency, as ``out_blk`` (``ml_blk_t``). For a slot in marker lock, ``marker``
-marks the block at the slot's expected marker position, whatever its content,
-and a content mismatch there is counted on ``mismatch``. For a slot out of
+marks the block at the slot's expected marker position when it is a control
+block or has an invalid header, whatever its content, and a content mismatch
+there is counted on ``mismatch``. A data block at that position, or the
+slot's own marker anywhere else, is a slip and drops the slot's lock at once. For a slot out of
 marker lock, ``marker`` marks a control block whose M0 to M2 match a table
 entry and whose M4 to M6 are their complement. ``map`` gives each slot's
 marker lock and lane number, and ``held`` the lanes held by this engine's

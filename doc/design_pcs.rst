@@ -36,19 +36,35 @@ Candidate lane again at the expected position  Lock on that lane
 Marker by content with ``round_open`` high     Lock at once (fast relock) if the lane is not
                                                in ``port_held``
 Expected position without the candidate lane   Candidate dropped
-Locked slot, expected position                 ``marker`` set, ``marker_seen`` pulses, count
+Locked slot, own marker at expected position   ``marker`` set, ``marker_seen`` pulses, count
                                                restarts
-Locked slot, other content at that position    ``mismatch[s]`` pulses, mismatch count advances
+Locked slot, other control or invalid header   ``marker`` set, ``marker_seen`` and
+                                               ``mismatch[s]`` pulse, mismatch count advances
 Fourth consecutive mismatch                    Lock dropped at that block
+Locked slot, data block at expected position   Slip, lock dropped at that block, ``marker``
+                                               clear
+Locked slot, own marker anywhere else          Slip, lock dropped at that block, ``marker`` set,
+                                               candidate for that lane, count restarts
 ``blk_lock[s]`` low                            Slot cleared at the next edge
 ``marker_cfg.interval`` changes                Every slot cleared at the next edge
 ============================================== =================================================
 
-A locked slot marks the block at its expected position whatever its content,
-so a line error in one marker costs one mismatch and no frame. An unlocked
-slot marks a block by content. ``map`` and ``held`` come from the slot
-registers and change at the same edge as the ``out_blk`` of the block that
-caused the change. ``held`` is the OR of the one-hot lane numbers of the
+A locked slot marks the block at its expected position unless it is a data
+block, so a line error in one marker costs one mismatch and no frame. A bit
+error in the sync header of a marker gives an invalid header (00 or 11),
+which is a mismatch as well. A data block at that position, or the slot's
+own marker elsewhere, shows that the PCS lane has moved by whole blocks with
+block lock held. The slot then leaves marker lock at that block, and neither
+``mismatch`` nor ``marker_seen`` pulses. The deskew unit faults the port on
+the lock drop, whereas a counted mismatch would let misaligned frames through
+for up to four marker intervals. A slot that slipped earlier keeps its marker
+as a candidate and does not relock on it even with ``round_open`` high, so
+the lock drop is always seen. A slot that slipped later relocks on its
+displaced marker by the usual rules.
+
+An unlocked slot marks a block by content. ``map`` and ``held`` come from the
+slot registers and change at the same edge as the ``out_blk`` of the block
+that caused the change. ``held`` is the OR of the one-hot lane numbers of the
 locked slots. A change of the interval register clears every lock because
 the expected positions were counted against the old value.
 

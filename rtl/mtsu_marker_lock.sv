@@ -172,6 +172,8 @@ module mtsu_marker_lock
   logic [     PCS_W-1:0]                 sel_cand_lane;
   logic                                  own_hit;
   logic                                  cand_hit;
+  logic                                  data_blk;
+  logic                                  slip;
   logic                                  mark;
 
   assign slot = s3_blk_q.slot[SLOT_IDX_W-1:0];
@@ -196,9 +198,15 @@ module mtsu_marker_lock
 
   assign own_hit  = s3_hit_q && (s3_hit_lane_q == sel_lane);
   assign cand_hit = s3_hit_q && sel_cand && (s3_hit_lane_q == sel_cand_lane);
+  assign data_blk = (s3_blk_q.blk.hdr == HDR_DATA);
 
-  // locked slots by position, the others by content
-  assign mark     = sel_locked ? sel_due : s3_hit_q;
+  // A locked slot has slipped when a data block sits at its expected position
+  // or its own marker shows up anywhere else. Control and invalid headers at
+  // the position stay counted mismatches, so a line error never drops lock.
+  assign slip     = sel_locked && (sel_due ? data_blk : own_hit);
+
+  // locked slots by position, the others and a slipped marker by content
+  assign mark     = sel_locked ? (sel_due ? !data_blk : own_hit) : s3_hit_q;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic sel;
@@ -226,12 +234,25 @@ module mtsu_marker_lock
           due_q[s] <= 1'b0;
           if (own_hit) begin
             miss_q[s] <= '0;
+          end else if (data_blk) begin
+            // slipped later
+            locked_q[s] <= 1'b0;
+            miss_q[s]   <= '0;
           end else if (miss_q[s] == MISS_W'(MISS_MAX)) begin
             locked_q[s] <= 1'b0;
             miss_q[s]   <= '0;
           end else begin
             miss_q[s] <= miss_q[s] + 1'b1;
           end
+        end else if (locked_q[s] && own_hit) begin
+          // Slipped earlier. Keep the marker as a candidate rather than
+          // relocking on it, so that the port sees the lock drop.
+          locked_q[s]    <= 1'b0;
+          cand_q[s]      <= 1'b1;
+          cand_lane_q[s] <= s3_hit_lane_q;
+          pos_q[s]       <= '0;
+          due_q[s]       <= 1'b0;
+          miss_q[s]      <= '0;
         end else if (!locked_q[s] && s3_hit_q) begin
           // marker by content
           pos_q[s] <= '0;
@@ -267,9 +288,10 @@ module mtsu_marker_lock
       mismatch    <= '0;
     end else begin
       out_valid   <= s3_valid_q;
-      marker_seen <= s3_valid_q && sel_locked && sel_due;
+      marker_seen <= s3_valid_q && sel_locked && sel_due && !data_blk;
       for (int s = 0; s < SLOTS; s++) begin
-        mismatch[s] <= s3_valid_q && (slot == SLOT_IDX_W'(s)) && sel_locked && sel_due && !own_hit;
+        mismatch[s] <= s3_valid_q && (slot == SLOT_IDX_W'(s)) && sel_locked && sel_due &&
+            !own_hit && !data_blk;
       end
     end
   end
@@ -313,6 +335,9 @@ module mtsu_marker_lock
   a_seen_marks :
   assert property (@(posedge clk) disable iff (!rst_n) marker_seen |-> out_valid && out_blk.marker);
 
+  a_mismatch_not_data :
+  assert property (@(posedge clk) disable iff (!rst_n) |mismatch |-> out_blk.blk.hdr != HDR_DATA);
+
   a_mismatch_marks :
   assert property (@(posedge clk) disable iff (!rst_n) |mismatch |-> $onehot(
     mismatch
@@ -340,10 +365,14 @@ module mtsu_marker_lock
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
       locked_q[s]
     ) |-> $past(
-      !blk_lock[s] || interval_change
+      !blk_lock[s] || interval_change || (s3_valid_q && (slot == SLOT_IDX_W'(s)) && slip)
     ) || (mismatch[s] && ($past(
       miss_q[s]
     ) == MISS_W'(MISS_MAX))));
+
+    a_slip_drops :
+    assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q && (slot == SLOT_IDX_W'(s)) &&
+                     slip |=> !locked_q[s] && !mismatch[s] && !marker_seen);
   end
 `endif
   // verible-verilog-format: on

@@ -13,6 +13,8 @@ module tb_marker_lock;
   localparam int FAULT_LEN = 1000;
   localparam int WATCHDOG = 200_000;
   localparam int VALID_PCT = 70;
+  localparam int SLIP_LATER = 5;
+  localparam int SLIP_EARLIER = 3;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -73,26 +75,31 @@ module tb_marker_lock;
   // Stream model
   // ==========================================================================
 
-  int unsigned                lane_of     [    LANES] [SLOTS];
-  int unsigned                skew        [PCS_LANES];
-  int unsigned                block_num   [PCS_LANES];
-  int unsigned                slot_ptr    [    LANES];
-  logic        [MARKER_W-1:0] table_m     [PCS_LANES];
+  int unsigned                lane_of  [    LANES] [SLOTS];
+  int unsigned                skew     [PCS_LANES];
+  int unsigned                block_num[PCS_LANES];
+  int unsigned                slot_ptr [    LANES];
+  logic        [MARKER_W-1:0] table_m  [PCS_LANES];
+
+  typedef enum int {
+    CORRUPT_M0,
+    CORRUPT_IDLE,
+    CORRUPT_HDR_00,
+    CORRUPT_HDR_11
+  } corrupt_e;
 
   // corruption requests per PCS lane, counted in markers
-  int unsigned                corrupt_left[PCS_LANES];
+  int unsigned             corrupt_left[PCS_LANES];
+  corrupt_e                corrupt_kind[PCS_LANES];
+  // block number forced to a data block, per PCS lane
+  int                      force_data  [PCS_LANES];
   // lanes whose blocks are withheld (block lock lost)
-  logic        [   LANES-1:0] lane_down;
+  logic        [LANES-1:0] lane_down;
 
-  typedef struct {
-    lane_blk_t blk;
-    bit        true_marker;
-    bit        corrupted;
-  } sent_t;
+  lane_blk_t               sent_q      [    LANES] [$];
 
-  sent_t sent_q[LANES][$];
-
-  function automatic block_t marker_block(input logic [MARKER_W-1:0] m, input bit corrupt);
+  function automatic block_t marker_block(input logic [MARKER_W-1:0] m, input bit corrupt,
+                                          input corrupt_e kind);
     block_t b;
     b.hdr            = HDR_CTRL;
     b.payload[23:0]  = m;
@@ -100,8 +107,21 @@ module tb_marker_lock;
     b.payload[55:32] = ~m;
     b.payload[63:56] = 8'($urandom);
     if (corrupt) begin
-      b.payload[0] = !b.payload[0];
+      case (kind)
+        CORRUPT_M0:     b.payload[0] = !b.payload[0];
+        CORRUPT_IDLE:   b.payload = {56'h0, BT_IDLE};
+        CORRUPT_HDR_00: b.hdr = 2'b00;
+        CORRUPT_HDR_11: b.hdr = 2'b11;
+        default:        b.payload[0] = !b.payload[0];
+      endcase
     end
+    return b;
+  endfunction
+
+  function automatic block_t data_block();
+    block_t b;
+    b.hdr     = HDR_DATA;
+    b.payload = {$urandom, $urandom};
     return b;
   endfunction
 
@@ -111,20 +131,39 @@ module tb_marker_lock;
       b.hdr     = HDR_CTRL;
       b.payload = {56'h0, BT_IDLE};
     end else begin
-      b.hdr     = HDR_DATA;
-      b.payload = {$urandom, $urandom};
+      b = data_block();
     end
     return b;
+  endfunction
+
+  // marker by content for PCS lane k
+  function automatic bit own_marker(input block_t b, input int unsigned k);
+    return (b.hdr == HDR_CTRL) && (b.payload[23:0] == table_m[k]) &&
+        (b.payload[55:32] == ~table_m[k]);
+  endfunction
+
+  // first block number from start that carries the marker at this skew
+  function automatic int unsigned next_marker(input int unsigned start,
+                                              input int unsigned lane_skew);
+    int unsigned n;
+    n = start;
+    while (((n + INTERVAL - lane_skew) % INTERVAL) != MARKER_BASE) begin
+      n++;
+    end
+    return n;
   endfunction
 
   // ==========================================================================
   // Expected lock state, from the stimulus
   // ==========================================================================
 
-  bit          exp_locked         [LANES][SLOTS];
-  int unsigned exp_seen           [LANES][SLOTS];
-  int unsigned exp_need           [LANES][SLOTS];
-  int unsigned exp_miss           [LANES][SLOTS];
+  bit          exp_locked         [    LANES] [SLOTS];
+  int unsigned exp_seen           [    LANES] [SLOTS];
+  int unsigned exp_need           [    LANES] [SLOTS];
+  int unsigned exp_miss           [    LANES] [SLOTS];
+  int unsigned exp_since          [    LANES] [SLOTS];
+  int unsigned slip_block         [PCS_LANES];
+  int unsigned slip_count = 0;
   int unsigned errors = 0;
   int unsigned mismatch_count = 0;
   int unsigned seen_count = 0;
@@ -145,16 +184,21 @@ module tb_marker_lock;
         exp_seen[l][s]   = 0;
         exp_need[l][s]   = 2;
         exp_miss[l][s]   = 0;
+        exp_since[l][s]  = 0;
       end
       sent_q[l].delete();
     end
   endtask
 
   task automatic check_output(input int l);
-    sent_t       e;
+    lane_blk_t   e;
     int unsigned s;
     int unsigned k;
+    bit          own;
+    bit          at_position;
+    bit          slipped;
     bit          exp_marker;
+    bit          exp_seen_pulse;
     bit          exp_mismatch;
     bit          locked_before;
 
@@ -163,16 +207,22 @@ module tb_marker_lock;
       return;
     end
     e = sent_q[l].pop_front();
-    s = e.blk.slot;
+    s = e.slot;
     k = lane_of[l][s];
-    if ((out_blk[l].slot != e.blk.slot) || (out_blk[l].tag != e.blk.tag) ||
-        (out_blk[l].blk != e.blk.blk)) begin
+    if ((out_blk[l].slot != e.slot) || (out_blk[l].tag != e.tag) || (out_blk[l].blk != e.blk)) begin
       fail($sformatf("lane %0d: block out of order", l));
     end
 
-    locked_before = exp_locked[l][s];
-    exp_marker    = e.true_marker && (locked_before || !e.corrupted);
-    exp_mismatch  = e.true_marker && locked_before && e.corrupted;
+    // A locked slot takes the interval-th block after its last marker as the
+    // marker position. A data block there, or its own marker elsewhere, is a
+    // slip. Any other content there is a counted mismatch.
+    locked_before  = exp_locked[l][s];
+    own            = own_marker(e.blk, k);
+    at_position    = locked_before && (exp_since[l][s] + 1 == INTERVAL);
+    slipped        = locked_before && (at_position ? (e.blk.hdr == HDR_DATA) : own);
+    exp_marker     = at_position ? !slipped : own;
+    exp_seen_pulse = at_position && !slipped;
+    exp_mismatch   = exp_seen_pulse && !own;
 
     if (out_blk[l].marker != exp_marker) begin
       fail($sformatf(
@@ -183,17 +233,26 @@ module tb_marker_lock;
       fail($sformatf(
            "lane %0d slot %0d: mismatch %0b, expected %0b", l, s, mismatch[l][s], exp_mismatch));
     end
-    if (marker_seen[l] != (e.true_marker && locked_before)) begin
+    if (marker_seen[l] != exp_seen_pulse) begin
       fail($sformatf("lane %0d slot %0d: marker_seen %0b", l, s, marker_seen[l]));
     end
     mismatch_count += int'(exp_mismatch);
-    seen_count += int'(e.true_marker && locked_before);
+    seen_count += int'(exp_seen_pulse);
 
     // lock transitions, unless block lock clears the slot at this edge
     if (!blk_lock[l][s]) begin
       return;
-    end else if (e.true_marker && locked_before) begin
-      if (e.corrupted) begin
+    end else if (slipped) begin
+      // the slipped marker itself does not relock, the next one does
+      exp_locked[l][s] = 0;
+      exp_seen[l][s]   = 0;
+      exp_need[l][s]   = 1;
+      exp_miss[l][s]   = 0;
+      slip_block[k]    = e.tag.cycle;
+      slip_count++;
+    end else if (at_position) begin
+      exp_since[l][s] = 0;
+      if (!own) begin
         exp_miss[l][s]++;
         if (exp_miss[l][s] == 4) begin
           exp_locked[l][s] = 0;
@@ -204,11 +263,14 @@ module tb_marker_lock;
       end else begin
         exp_miss[l][s] = 0;
       end
-    end else if (e.true_marker && !e.corrupted) begin
+    end else if (locked_before) begin
+      exp_since[l][s]++;
+    end else if (own) begin
       exp_seen[l][s]++;
       if (exp_seen[l][s] >= exp_need[l][s]) begin
         exp_locked[l][s] = 1;
         exp_miss[l][s]   = 0;
+        exp_since[l][s]  = 0;
         if (exp_need[l][s] == 1) begin
           relock_count++;
         end
@@ -292,6 +354,7 @@ module tb_marker_lock;
         int unsigned k;
         bit          is_marker;
         bit          corrupt;
+        bit          forced;
         lane_blk_t   b;
 
         s           = slot_ptr[l];
@@ -303,16 +366,23 @@ module tb_marker_lock;
           corrupt = 1;
           corrupt_left[k]--;
         end
+        forced        = (force_data[k] == int'(block_num[k]));
         b.slot        = SLOT_W'(s);
         b.tag.cycle   = CYCLE_W'(block_num[k]);
         b.tag.bit_ofs = BITOFS_W'(k);
-        b.blk         = is_marker ? marker_block(table_m[k], corrupt) : filler_block();
+        if (is_marker) begin
+          b.blk = marker_block(table_m[k], corrupt, corrupt_kind[k]);
+        end else if (forced) begin
+          b.blk = data_block();
+        end else begin
+          b.blk = filler_block();
+        end
         block_num[k]++;
         if (!lane_down[l]) begin
           in_valid[l] = 1'b1;
           in_blk[l]   = b;
           if (rst_n) begin
-            sent_q[l].push_back('{blk: b, true_marker: is_marker, corrupted: corrupt});
+            sent_q[l].push_back(b);
           end
         end
       end
@@ -345,7 +415,40 @@ module tb_marker_lock;
     end
   endtask
 
+  // Move PCS lane k by delta blocks halfway between two of its markers, and
+  // return the block at which its lock must drop. A later slip leaves the
+  // old marker position to a data block, an earlier one brings the marker
+  // ahead of it.
+  task automatic slip_lane(input int unsigned k, input int delta, output int unsigned loss_block);
+    int unsigned old_skew;
+    while (((block_num[k] + INTERVAL - skew[k]) % INTERVAL) != MARKER_BASE + INTERVAL / 2) begin
+      @(negedge clk);
+    end
+    old_skew = skew[k];
+    skew[k]  = int'(old_skew) + delta;
+    if (delta > 0) begin
+      loss_block    = next_marker(block_num[k], old_skew);
+      force_data[k] = int'(loss_block);
+    end else begin
+      loss_block = next_marker(block_num[k], skew[k]);
+    end
+  endtask
+
+  task automatic expect_slip(input string when, input int unsigned k, input int unsigned loss_block,
+                             input int unsigned slips, input int unsigned mismatches);
+    if (slip_count != slips) begin
+      fail($sformatf("%s: %0d slips, expected %0d", when, slip_count, slips));
+    end
+    if (slip_block[k] != (loss_block % (1 << CYCLE_W))) begin
+      fail($sformatf("%s: lock lost at block %0d, expected %0d", when, slip_block[k], loss_block));
+    end
+    if (mismatch_count != mismatches) begin
+      fail($sformatf("%s: mismatch count %0d, expected %0d", when, mismatch_count, mismatches));
+    end
+  endtask
+
   int unsigned seed;
+  int unsigned loss_block;
   int unsigned fault_lane;
   int unsigned latest;
   int unsigned perm       [PCS_LANES];
@@ -363,6 +466,9 @@ module tb_marker_lock;
       perm[k]         = k;
       block_num[k]    = 0;
       corrupt_left[k] = 0;
+      corrupt_kind[k] = CORRUPT_M0;
+      force_data[k]   = -1;
+      slip_block[k]   = 0;
     end
     perm.shuffle();
     for (int l = 0; l < LANES; l++) begin
@@ -416,13 +522,55 @@ module tb_marker_lock;
            "%0d mismatches and %0d relocks after four errors", mismatch_count, relock_count));
     end
 
+    // control block in place of a marker
+    corrupt_kind[lane_of[1][1]] = CORRUPT_IDLE;
+    corrupt_left[lane_of[1][1]] = 1;
+    run_blocks(2 * INTERVAL);
+    expect_all_locked("idle block at marker position");
+    if (mismatch_count != 6) begin
+      fail($sformatf("mismatch count %0d after an idle block", mismatch_count));
+    end
+
+    // sync header errors in two markers in a row
+    corrupt_kind[lane_of[2][3]] = CORRUPT_HDR_00;
+    corrupt_left[lane_of[2][3]] = 1;
+    corrupt_kind[lane_of[3][1]] = CORRUPT_HDR_11;
+    corrupt_left[lane_of[3][1]] = 2;
+    run_blocks(3 * INTERVAL);
+    expect_all_locked("sync header errors");
+    if ((mismatch_count != 9) || (relock_count != 1) || (slip_count != 0)) begin
+      fail($sformatf(
+           "%0d mismatches, %0d relocks and %0d slips after header errors",
+           mismatch_count,
+           relock_count,
+           slip_count
+           ));
+    end
+
+    // slip later, a data block lands on the marker position
+    slip_lane(lane_of[0][2], SLIP_LATER, loss_block);
+    run_blocks(INTERVAL);
+    expect_slip("slip later", lane_of[0][2], loss_block, 1, 9);
+    run_blocks(INTERVAL);
+    expect_all_locked("relock after later slip");
+
+    // slip earlier, the own marker comes ahead of its position
+    slip_lane(lane_of[3][4], -SLIP_EARLIER, loss_block);
+    run_blocks(INTERVAL);
+    expect_slip("slip earlier", lane_of[3][4], loss_block, 2, 9);
+    run_blocks(2 * INTERVAL);
+    expect_all_locked("relock after earlier slip");
+    if (relock_count != 3) begin
+      fail($sformatf("%0d relocks after two slips", relock_count));
+    end
+
     // block lock lost for a thousand blocks
     lane_down[fault_lane] = 1'b1;
     run_blocks(FAULT_LEN);
     lane_down[fault_lane] = 1'b0;
     run_blocks(INTERVAL + 30);
     expect_all_locked("relock after lane fault");
-    if (relock_count < 6) begin
+    if (relock_count < 8) begin
       fail($sformatf("only %0d fast relocks", relock_count));
     end
 
