@@ -6,6 +6,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -78,12 +79,14 @@ def top_tests(path, flists, model):
 # Verilator builds and runs
 # ----------------------------------------------------------------------------
 
-def verilator_build(test, jobs):
+def verilator_build(test, jobs, coverage=False):
     mdir = os.path.join(BUILD, "vl", test["key"])
     cmd = ["verilator", "--binary", "--timing", "--assert", "-O2",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
            "--x-initial", "unique", "--build-jobs", str(jobs),
            "-Mdir", mdir, "--top-module", test["top"]]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
     for flist in test["flists"]:
         cmd += ["-f", flist]
     cmd += test.get("sources", [])
@@ -145,27 +148,35 @@ def run(cmd, log, timeout, cwd=ROOT):
 # ----------------------------------------------------------------------------
 
 def main():
+    global BUILD
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim-cmd", default=os.environ.get("SIM_CMD", ""))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", default="")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only, with line, branch and user "
+                             "coverage written under build/coverage")
     args = parser.parse_args()
 
-    if not args.sim_cmd:
+    if args.coverage:
+        BUILD = os.path.join(ROOT, "build", "coverage")
+        data = os.path.join(BUILD, "data")
+        if os.path.isdir(data):
+            for name in os.listdir(data):
+                os.remove(os.path.join(data, name))
+        os.makedirs(data, exist_ok=True)
+    elif not args.sim_cmd:
         print("no simulator command given (SIM_CMD)")
         print("0 passed, 1 failed")
         return 1
 
     flists = ["rtl/mtsu.f", "dv/tb/tb_top.f"]
-    model = sorted(os.path.join("dv/model", f)
-                   for f in os.listdir(os.path.join(ROOT, "dv/model"))
-                   if f.endswith(".c")) if os.path.isdir(
-                       os.path.join(ROOT, "dv/model")) else []
+    model = ["dv/model/mtsu_model.c"]
     tests = unit_tests(os.path.join(ROOT, "dv/tests/unit.txt"))
     tests += top_tests(os.path.join(ROOT, "dv/tests/list.txt"), flists, model)
     if args.only:
-        tests = [t for t in tests if args.only in t["name"]]
+        tests = [t for t in tests if re.fullmatch(args.only, t["name"])]
     known = read_known(os.path.join(ROOT, "dv/tests/known_failures.txt"))
     os.makedirs(os.path.join(BUILD, "log"), exist_ok=True)
 
@@ -175,7 +186,8 @@ def main():
         builds.setdefault(test["key"], test)
     per_build = max(1, args.jobs // max(1, len(builds)))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        done = {key: pool.submit(verilator_build, test, per_build)
+        done = {key: pool.submit(verilator_build, test, per_build,
+                                 args.coverage)
                 for key, test in builds.items()}
         built = {key: fut.result() for key, fut in done.items()}
 
@@ -189,15 +201,21 @@ def main():
             if rc == 0:
                 vcmd = [binary, "+verilator+seed+" + test["seed"],
                         "+verilator+rand+reset+2"] + test["plusargs"]
+                if args.coverage:
+                    vcmd.append("+verilator+coverage+file+" + os.path.join(
+                        BUILD, "data", test["name"] + ".dat"))
                 jobs.append((test, "verilator", vlog,
                              pool.submit(run, vcmd, vlog, args.timeout)))
             else:
                 jobs.append((test, "verilator", blog, None))
+            if args.coverage:
+                continue
             scmd, work = sim_command(test, args.sim_cmd)
             jobs.append((test, "simulator", slog,
                          pool.submit(run, scmd, slog, args.timeout, work)))
 
         passed = failed = expected = 0
+        results = []
         for test, sim, log, fut in jobs:
             if fut is None:
                 ok, rc, secs = False, "build", 0.0
@@ -215,6 +233,14 @@ def main():
                 failed += 1
             print("%-5s %-10s %-44s %7.1fs  %s" % (
                 tag, sim, name, secs, os.path.relpath(log, ROOT)))
+            results.append("%s %s %s %.1f\n" % (
+                name, tag, "unit" if test["top"] != "tb_top" else "top",
+                secs))
+
+    # run outcomes for the coverage merge
+    if args.coverage:
+        with open(os.path.join(BUILD, "runs.txt"), "w") as out:
+            out.writelines(results)
 
     if expected:
         print("%d known failures, listed in dv/tests/known_failures.txt"

@@ -1,0 +1,997 @@
+// ============================================================================
+// tb_stamp.sv : unit testbench for the stamp calculator
+// ============================================================================
+
+`timescale 1ns / 1fs
+
+module tb;
+  import mtsu_pkg::*;
+
+  typedef logic signed [127:0] big_t;
+
+  // ==========================================================================
+  // Model constants
+  // ==========================================================================
+
+  localparam real UI_NS = 1.0 / 25.78125;
+  localparam real PPM = 87.0;
+  localparam real BLOCK_NS = 12.8;
+  localparam real AGG_NS = 0.64;
+  localparam real SYNC_NS = 3.5;
+  localparam real DELIVER_NS = 180.0;
+  localparam real MAX_SKEW = 64.0 * 12.8;
+  localparam int INTERVAL = 40;
+  localparam int STAMP_LAT = 17;
+  localparam int CONV_AT = 10;
+  localparam int SET_WIN = 64;
+  localparam int CHECK_TOL = 4;
+  localparam int DEPTH_TOL = 4;
+  localparam longint TOL_UNITS = 131;
+  localparam int MAX_CYC = 20000;
+  localparam big_t NS_WRAP = 128'sd65536000000000;
+  localparam real TB_SCALE = 65536.0;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  // a falling edge on the reset clears the design before the first clock
+  initial begin
+    rst_n = 1'b1;
+    #0.1 rst_n = 1'b0;
+  end
+
+  always #0.869565 clk = ~clk;
+
+  port_cfg_t                             port_cfg;
+  tod_t                                  tod;
+  trk_t       [    LANES-1:0]            trk;
+  logic       [    LANES-1:0]            trk_reacq;
+  logic                                  aligned;
+  logic                                  fault;
+  logic                                  start_valid;
+  start_rec_t                            start;
+  logic                                  mrk_valid;
+  mrk_word_t                             mrk;
+  logic                                  stamp_valid;
+  stamp_t                                stamp;
+  logic                                  zstep_req;
+  logic                                  offsets_valid;
+  logic       [PCS_LANES-1:0][OFS_W-1:0] offset;
+  logic                                  stamp_invalid;
+
+  mtsu_stamp u_dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .port_cfg     (port_cfg),
+    .tod          (tod),
+    .trk          (trk),
+    .trk_reacq    (trk_reacq),
+    .aligned      (aligned),
+    .fault        (fault),
+    .start_valid  (start_valid),
+    .start        (start),
+    .mrk_valid    (mrk_valid),
+    .mrk          (mrk),
+    .stamp_valid  (stamp_valid),
+    .stamp        (stamp),
+    .zstep_req    (zstep_req),
+    .offsets_valid(offsets_valid),
+    .offset       (offset),
+    .stamp_invalid(stamp_invalid)
+  );
+
+  // ==========================================================================
+  // Scenario knobs, written at the falling edge
+  // ==========================================================================
+
+  real                         start_prob = 0.0;
+  logic                        aligned_set = 1'b1;
+  logic                        req_fault = 1'b0;
+  int                          req_reacq = -1;
+  logic                        req_step = 1'b0;
+  big_t                        step_amount = '0;
+  int                          bump_lane = -1;
+  int                          bump_blocks = 0;
+  int                          perr_word = -1;
+  logic                        bad_depth = 1'b0;
+  logic                        bad_fault = 1'b0;
+  logic                        future_start = 1'b0;
+  int                          reset_left = 10;
+  logic                        wild_start = 1'b0;
+  logic                        double_round = 1'b0;
+  longint                      extra_round = -1;
+  logic                        lane_acq            [       LANES];
+  logic                        lane_deg            [       LANES];
+  logic signed     [OFS_W-1:0] cfg_latency = '0;
+  logic signed     [OFS_W-1:0] cfg_asym = '0;
+
+  // ==========================================================================
+  // Time base, time of day and epochs
+  // ==========================================================================
+
+  longint                      cyc = 0;
+  logic            [     87:0] e40;
+  longint unsigned             origin_tb;
+  real                         t_now;
+  int                          epoch;
+  big_t                        tod_off             [int];
+  longint                      lat_e               [int];
+  longint                      asym_e              [int];
+  int                          epoch_hist          [MAX_CYC + 64];
+  longint                      sec_hist            [MAX_CYC + 64];
+  longint                      zstep_due = -1;
+  logic signed     [OFS_W-1:0] req_lat_model;
+  logic signed     [OFS_W-1:0] req_asym_model;
+  logic                        pend_model;
+  logic                        active_prev = 1'b0;
+  longint                      zstep_expect        [           $];
+
+  function automatic real time_of(input logic [87:0] e);
+    return real'(longint'(e - (88'(origin_tb) << 24))) / (2.0 ** 40);
+  endfunction
+
+  function automatic longint to_units(input real ns);
+    return longint'(ns * TB_SCALE);
+  endfunction
+
+  // ==========================================================================
+  // Lanes and PCS lanes
+  // ==========================================================================
+
+  real    ui_p           [    LANES];
+  real    phase_p        [    LANES];
+  int     perm           [PCS_LANES];
+  longint xbase          [PCS_LANES];
+  longint next_round = 0;
+
+  function automatic real lane_time(input int k, input longint b);
+    int p;
+    p = perm[k];
+    return phase_p[p] + real'(xbase[k] + 330 * b) * ui_p[p];
+  endfunction
+
+  function automatic tag_t lane_tag(input int k, input longint b);
+    longint x;
+    longint c;
+    tag_t   t;
+    x = xbase[k] + 330 * b;
+    c = x / 64;
+    t.cycle = CYCLE_W'(c);
+    t.bit_ofs = BITOFS_W'(x - 64 * c);
+    return t;
+  endfunction
+
+  function automatic int lane_depth(input int k, input longint b);
+    real latest;
+    latest = lane_time(0, b);
+    for (int i = 1; i < PCS_LANES; i++) begin
+      if (lane_time(i, b) > latest) latest = lane_time(i, b);
+    end
+    // the front end spreads lane latency by up to about two blocks
+    return 1 + int'($floor((latest - lane_time(k, b)) / BLOCK_NS)) + int'($urandom % 3);
+  endfunction
+
+  function automatic real round_wire(input longint b);
+    real earliest;
+    earliest = lane_time(0, b);
+    for (int i = 1; i < PCS_LANES; i++) begin
+      if (lane_time(i, b) < earliest) earliest = lane_time(i, b);
+    end
+    return earliest;
+  endfunction
+
+  task automatic place_lanes(input longint b);
+    int order[$];
+    for (int k = 0; k < PCS_LANES; k++) order.push_back(k);
+    order.shuffle();
+    for (int k = 0; k < PCS_LANES; k++) perm[order[k]] = k % LANES;
+    for (int k = 0; k < PCS_LANES; k++) begin
+      real target;
+      int  p;
+      p        = perm[k];
+      target   = t_now + 40.0 + real'($urandom % 100000) / 100000.0 * MAX_SKEW;
+      xbase[k] = longint'($floor((target - phase_p[p]) / ui_p[p])) - 330 * b;
+    end
+  endtask
+
+  // ==========================================================================
+  // Reference offset sets: index 0 in force, index 1 pending
+  // ==========================================================================
+
+  logic    set_present          [        2];
+  status_e set_status           [        2];
+  real     set_off              [        2] [PCS_LANES];
+  logic    set_chk              [        2] [PCS_LANES];
+  int      set_dep              [        2] [PCS_LANES];
+  logic    pend_valid = 1'b0;
+  logic    pend_complete = 1'b0;
+  longint  pend_first;
+  longint  pend_last;
+  int      starts_since = 0;
+  int      rounds_done = 0;
+
+  // staged set of the round being queued
+  status_e stage_status;
+  real     stage_off            [PCS_LANES];
+  logic    stage_chk            [PCS_LANES];
+  int      stage_dep            [PCS_LANES];
+
+  function automatic status_e worse(input status_e a, input status_e b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic status_e trk_status(input int p);
+    if (!lane_acq[p]) return STAT_INVALID;
+    if (lane_deg[p]) return STAT_DEGRADED;
+    return STAT_VALID;
+  endfunction
+
+  // ==========================================================================
+  // Record queues
+  // ==========================================================================
+
+  typedef struct packed {
+    longint     due;
+    logic       marker;
+    logic [2:0] word;
+    logic [4:0] lane;
+    longint     round;
+    logic       perr;
+    logic       wild;
+    logic [7:0] depth;
+  } item_t;
+
+  item_t                              start_q    [$];
+  item_t                              mrk_q      [$];
+  logic  [PCS_LANES-1:0][DEPTH_W-1:0] round_depth[longint];
+  tag_t  [PCS_LANES-1:0]              round_tag  [longint];
+
+  typedef struct packed {
+    longint           cyc;
+    logic             future;
+    logic             check_fail;
+    logic [1:0]       phys;
+    logic [15:0]      num;
+    logic [1:0]       ncand;
+    logic [1:0][1:0]  cand_status;
+    logic [1:0][63:0] cand_base;
+  } exp_t;
+
+  exp_t   exp_q               [$];
+  exp_t   fresh;
+  logic   fresh_valid = 1'b0;
+  logic   wild_next = 1'b0;
+  longint clear_q             [$];
+  int     num_ctr = 0;
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+
+  int     n_stamps = 0;
+  int     n_valid = 0;
+  int     n_degraded = 0;
+  int     n_invalid = 0;
+  int     n_borrow = 0;
+  int     n_carry = 0;
+  int     n_epochs = 0;
+  int     n_zstep = 0;
+  int     n_ofs_chk = 0;
+  int     n_future = 0;
+  int     n_check_invalid = 0;
+  int     errors = 0;
+  longint max_err = 0;
+  int     last_epoch = -1;
+  big_t   last_total;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cyc, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // ==========================================================================
+  // Output checks
+  // ==========================================================================
+
+  function automatic logic poisoned(input longint s);
+    foreach (clear_q[i]) begin
+      if (clear_q[i] >= s && clear_q[i] <= s + STAMP_LAT - 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_stamp();
+    exp_t    e;
+    big_t    total;
+    big_t    expect_total;
+    big_t    diff;
+    logic    matched;
+    int      ep;
+    status_e want;
+
+    n_stamps++;
+    if (exp_q.size() == 0) begin
+      fail("stamp without a start");
+      return;
+    end
+    e = exp_q.pop_front();
+    if (stamp.num != e.num) fail($sformatf("stamp number %0d, expected %0d", stamp.num, e.num));
+    if (cyc != e.cyc + STAMP_LAT) fail($sformatf("stamp latency %0d", cyc - e.cyc));
+    if (stamp_invalid != (stamp.status == STAT_INVALID)) fail("stamp_invalid mismatch");
+    ep = int'(stamp.epoch);
+    if (ep != epoch_hist[e.cyc+CONV_AT]) begin
+      fail($sformatf(
+           "epoch %0d, triple of cycle %0d has %0d", ep, e.cyc + CONV_AT, epoch_hist[e.cyc+CONV_AT]
+           ));
+    end
+
+    case (stamp.status)
+      STAT_VALID:    n_valid++;
+      STAT_DEGRADED: n_degraded++;
+      default:       n_invalid++;
+    endcase
+
+    if (poisoned(e.cyc)) begin
+      if (stamp.status != STAT_INVALID) fail("stamp in flight at a clear is not invalid");
+      return;
+    end
+
+    total   = big_t'(stamp.sec) * NS_WRAP + big_t'({stamp.ns, stamp.frac});
+    matched = 1'b0;
+    for (int i = 0; i < int'(e.ncand); i++) begin
+      want = status_e'(e.cand_status[i]);
+      if (stamp.status == want) begin
+        if (want == STAT_INVALID) begin
+          matched = 1'b1;
+        end else begin
+          expect_total = tod_off[ep] + big_t'($signed(e.cand_base[i])) - lat_e[ep] - asym_e[ep];
+          diff = total - expect_total;
+          if (diff < 0) diff = -diff;
+          if (diff <= TOL_UNITS) begin
+            matched = 1'b1;
+            if (longint'(diff) > max_err) max_err = longint'(diff);
+          end else begin
+            $display("  num %0d candidate %0d off by %0d units", e.num, i, diff);
+          end
+        end
+      end
+    end
+    if (!matched) begin
+      fail($sformatf(
+           "stamp %0d status %s matches no reference (candidates %0d, %0d %0d) start cycle %0d",
+           e.num,
+           stamp.status.name(),
+           e.ncand,
+           e.cand_status[0],
+           e.cand_status[1],
+           e.cyc
+           ));
+      return;
+    end
+
+    if (stamp.status != STAT_INVALID && e.future) n_future++;
+    if (e.check_fail && stamp.status == STAT_INVALID) n_check_invalid++;
+    if (stamp.status != STAT_INVALID && !e.future) begin
+      if (stamp.sec < sec_hist[e.cyc+CONV_AT]) n_borrow++;
+      if (stamp.sec > sec_hist[e.cyc+CONV_AT]) n_carry++;
+      if (ep == last_epoch && total < last_total) fail("stamp decreased within an epoch");
+      last_epoch = ep;
+      last_total = total;
+    end
+  endtask
+
+  task automatic check_offsets();
+    logic stable;
+    logic want_valid;
+    stable = rst_n && !pend_valid;
+    foreach (clear_q[i]) begin
+      if (clear_q[i] > cyc - 4) stable = 1'b0;
+    end
+    if (!stable) return;
+    want_valid = set_present[0] && (set_status[0] != STAT_INVALID);
+    if (offsets_valid != want_valid) begin
+      fail($sformatf("offsets_valid %0b, expected %0b", offsets_valid, want_valid));
+      return;
+    end
+    if (!want_valid) return;
+    n_ofs_chk++;
+    for (int k = 0; k < PCS_LANES; k++) begin
+      longint d;
+      d = longint'($signed(offset[k])) - to_units(set_off[0][k]);
+      if (d > TOL_UNITS || d < -TOL_UNITS) begin
+        fail($sformatf("offset of lane %0d off by %0d units", k, d));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  task automatic new_epoch(input big_t delta);
+    int old;
+    old = epoch;
+    epoch = (epoch + 1) % 65536;
+    tod_off[epoch] = tod_off[old] + delta;
+    if (pend_model) begin
+      lat_e[epoch]  = longint'(req_lat_model);
+      asym_e[epoch] = longint'(req_asym_model);
+      pend_model    = 1'b0;
+    end else begin
+      lat_e[epoch]  = lat_e[old];
+      asym_e[epoch] = asym_e[old];
+    end
+    n_epochs++;
+  endtask
+
+  task automatic note_clear();
+    clear_q.push_back(cyc);
+    set_present[0] = 1'b0;
+    if (pend_valid && pend_first < cyc) pend_valid = 1'b0;
+  endtask
+
+  task automatic queue_round(input longint b);
+    longint rel;
+    if (!aligned_set) return;
+    rel = cyc;
+    if (b % INTERVAL == 0 || b == extra_round) begin
+      real                               earliest;
+      int                                dmax;
+      logic                              any_perr;
+      logic [PCS_LANES-1:0][DEPTH_W-1:0] dep;
+      tag_t [PCS_LANES-1:0]              tags;
+      real                               marker   [PCS_LANES];
+      tags = '0;
+      for (int k = 0; k < PCS_LANES; k++) begin
+        longint shifted;
+        shifted   = b + ((k == bump_lane) ? longint'(bump_blocks) : 0);
+        marker[k] = lane_time(k, shifted);
+        tags[k]   = lane_tag(k, shifted);
+      end
+      earliest = marker[0];
+      for (int k = 1; k < PCS_LANES; k++) begin
+        if (marker[k] < earliest) earliest = marker[k];
+      end
+      stage_status = STAT_VALID;
+      dmax         = 0;
+      for (int k = 0; k < PCS_LANES; k++) begin
+        stage_dep[k] = lane_depth(k, b);
+        dep[k] = DEPTH_W'(stage_dep[k]);
+        if (stage_dep[k] > dmax) dmax = stage_dep[k];
+        stage_off[k] = marker[k] - earliest;
+        stage_status = worse(stage_status, trk_status(perm[k]));
+      end
+      any_perr = (perr_word >= 0);
+      if (any_perr) stage_status = STAT_INVALID;
+      for (int k = 0; k < PCS_LANES; k++) begin
+        real err;
+        err = stage_off[k] - real'(dmax - stage_dep[k]) * BLOCK_NS;
+        stage_chk[k] = (err <= CHECK_TOL * BLOCK_NS) && (err >= -CHECK_TOL * BLOCK_NS);
+      end
+      // legal skew and latency spread must never fail the coarse check
+      for (int k = 0; k < PCS_LANES; k++) begin
+        if (!stage_chk[k] && k != bump_lane) fail($sformatf("coarse check fails on lane %0d", k));
+      end
+      round_depth[b] = dep;
+      round_tag[b]   = tags;
+      for (int w = 0; w < ROUND_WORDS; w++) begin
+        item_t it;
+        it        = '0;
+        it.due    = rel;
+        it.marker = 1'b1;
+        it.word   = 3'(w);
+        it.round  = b;
+        it.perr   = (w == perr_word);
+        mrk_q.push_back(it);
+      end
+      bump_lane = -1;
+      perr_word = -1;
+      if (double_round) begin
+        extra_round  = b + 1;
+        double_round = 1'b0;
+      end
+    end else begin
+      for (int k = 0; k < PCS_LANES; k++) begin
+        if (real'($urandom % 1000) < start_prob * 1000.0) begin
+          item_t it;
+          it       = '0;
+          it.due   = rel;
+          it.lane  = 5'(k);
+          it.round = b;
+          it.depth = DEPTH_W'(lane_depth(k, b));
+          start_q.push_back(it);
+        end
+      end
+    end
+  endtask
+
+  task automatic emit_start(input item_t it);
+    exp_t e;
+    int   k;
+    int   p;
+    real  t_start;
+    int   ncand;
+    logic faulty;
+    logic bad_hold;
+    int   depth;
+
+    k         = int'(it.lane);
+    p         = perm[k];
+    depth     = int'(it.depth) + (bad_depth ? 6 : 0);
+    bad_hold  = bad_depth;
+    faulty    = bad_fault;
+    bad_depth = 1'b0;
+    bad_fault = 1'b0;
+
+    start_valid <= 1'b1;
+    start.num   <= NUM_W'(num_ctr);
+    start.lane  <= PCS_W'(k);
+    start.phys  <= LANE_W'(p);
+    start.tag   <= lane_tag(k, it.round);
+    start.depth <= DEPTH_W'(depth);
+    start.fault <= faulty;
+
+    t_start  = lane_time(k, it.round);
+    e        = '0;
+    e.cyc    = cyc;
+    e.num    = 16'(num_ctr);
+    e.future = (it.round >= next_round);
+    ncand    = 0;
+    for (int s = 0; s < 2; s++) begin
+      logic    use_set;
+      status_e st;
+      use_set = (s == 0) || (pend_valid && pend_complete && cyc > pend_last);
+      if (use_set) begin
+        int ddiff;
+        ddiff = set_present[s] ? depth - set_dep[s][k] : 0;
+        if (!bad_hold && (ddiff > DEPTH_TOL || ddiff < -DEPTH_TOL)) begin
+          fail($sformatf("depth check fails on lane %0d by %0d blocks", k, ddiff));
+        end
+        if (set_present[s] && !set_chk[s][k] && ddiff <= DEPTH_TOL && ddiff >= -DEPTH_TOL) begin
+          e.check_fail = 1'b1;
+        end
+        if (faulty || !set_present[s] || set_status[s] == STAT_INVALID
+            || !set_chk[s][k] || ddiff > DEPTH_TOL || ddiff < -DEPTH_TOL) begin
+          st = STAT_INVALID;
+        end else if (set_status[s] == STAT_DEGRADED) begin
+          st = STAT_DEGRADED;
+        end else begin
+          st = STAT_VALID;
+        end
+        e.cand_status[ncand] = 2'(st);
+        e.cand_base[ncand] = origin_tb +
+            64'(to_units(t_start - (set_present[s] ? set_off[s][k] : 0.0) + real'(k) * AGG_NS));
+        ncand++;
+      end
+    end
+    if (it.wild) begin
+      ncand            = 1;
+      e.cand_status[0] = 2'(STAT_INVALID);
+    end
+    e.ncand     = 2'(ncand);
+    e.phys      = 2'(p);
+    fresh       = e;
+    fresh_valid = 1'b1;
+    num_ctr++;
+    if (pend_valid && pend_complete) starts_since++;
+  endtask
+
+  task automatic emit_marker(input item_t it);
+    int w;
+    w = int'(it.word);
+    mrk_valid <= 1'b1;
+    mrk.word  <= it.word;
+    for (int i = 0; i < WORD_BLOCKS; i++) begin
+      int k;
+      k = 4 * w + i;
+      mrk.perr[i]  <= it.perr && (i == 1);
+      mrk.phys[i]  <= LANE_W'(perm[k]);
+      mrk.depth[i] <= round_depth[it.round][k];
+      mrk.tag[i]   <= round_tag[it.round][k];
+    end
+    if (w == 0) begin
+      pend_valid    = 1'b1;
+      pend_complete = 1'b0;
+      pend_first    = cyc;
+      set_present[1] = 1'b1;
+      set_status[1]  = stage_status;
+      for (int k = 0; k < PCS_LANES; k++) begin
+        set_off[1][k] = stage_off[k];
+        set_chk[1][k] = stage_chk[k];
+        set_dep[1][k] = stage_dep[k];
+      end
+    end
+    if (w == ROUND_WORDS - 1 && pend_valid) begin
+      pend_complete = 1'b1;
+      pend_last     = cyc;
+      starts_since  = 0;
+      rounds_done++;
+    end
+  endtask
+
+  task automatic reset_models();
+    exp_q.delete();
+    fresh_valid = 1'b0;
+    wild_next   = 1'b0;
+    start_q.delete();
+    mrk_q.delete();
+    set_present[0] = 1'b0;
+    pend_valid     = 1'b0;
+    num_ctr        = 0;
+    req_lat_model  = '0;
+    req_asym_model = '0;
+    pend_model     = 1'b0;
+    zstep_due      = -1;
+    zstep_expect.delete();
+    // the applied latency restarts at zero, so a fresh epoch keeps the map exact
+    new_epoch('0);
+    lat_e[epoch]  = 0;
+    asym_e[epoch] = 0;
+  endtask
+
+  logic in_reset = 1'b1;
+  logic aligned_prev = 1'b0;
+
+  always @(posedge clk) begin
+    // outputs of the cycle that just ended
+    if (stamp_valid) check_stamp();
+    if (zstep_req) begin
+      n_zstep++;
+      if (zstep_expect.size() == 0 || zstep_expect[0] != cyc) begin
+        fail("unexpected zstep_req");
+      end
+      if (zstep_due < 0) zstep_due = cyc + 2;
+    end
+    while (zstep_expect.size() > 0 && zstep_expect[0] <= cyc) begin
+      if (zstep_expect[0] < cyc || !zstep_req) fail("missing zstep_req");
+      void'(zstep_expect.pop_front());
+    end
+    if (active_prev) check_offsets();
+    while (clear_q.size() > 0 && clear_q[0] < cyc - 64) void'(clear_q.pop_front());
+
+    cyc = cyc + 1;
+    if (cyc >= MAX_CYC) $fatal(1, "watchdog: test did not finish");
+
+    // time base and time of day
+    e40   = e40 + 88'(RATE_NOMINAL);
+    t_now = time_of(e40);
+
+    start_valid <= 1'b0;
+    mrk_valid   <= 1'b0;
+    fault       <= 1'b0;
+    trk_reacq   <= '0;
+
+    if (reset_left > 0) begin
+      rst_n <= 1'b0;
+      reset_left--;
+      if (!in_reset) reset_models();
+      in_reset    = 1'b1;
+      active_prev = 1'b0;
+    end else begin
+      rst_n <= 1'b1;
+      // new values count for an epoch that appears in their first cycle
+      if (cfg_latency != req_lat_model || cfg_asym != req_asym_model) begin
+        req_lat_model  = cfg_latency;
+        req_asym_model = cfg_asym;
+        pend_model     = 1'b1;
+        zstep_expect.push_back(cyc + 1);
+      end
+      active_prev = 1'b1;
+    end
+
+    if (zstep_due >= 0 && zstep_due <= cyc) begin
+      new_epoch('0);
+      zstep_due = -1;
+    end
+    if (req_step) begin
+      new_epoch(step_amount);
+      req_step = 1'b0;
+    end
+
+    begin
+      big_t total;
+      total = big_t'(e40[87:24]) + tod_off[epoch];
+      tod.tb    <= e40[87:24];
+      tod.sec   <= SEC_W'(total / NS_WRAP);
+      {tod.ns, tod.frac} <= (NS_W + FRAC_W)'(total % NS_WRAP);
+      tod.epoch <= EPOCH_W'(epoch);
+      epoch_hist[cyc] = epoch;
+      sec_hist[cyc]   = longint'(total / NS_WRAP);
+    end
+
+    port_cfg.latency <= cfg_latency;
+    port_cfg.asym    <= cfg_asym;
+
+    // trackers
+    for (int p = 0; p < LANES; p++) begin
+      real    edge_time;
+      longint count;
+      count     = longint'($floor((t_now - SYNC_NS - phase_p[p]) / (64.0 * ui_p[p])));
+      edge_time = phase_p[p] + real'(count) * 64.0 * ui_p[p];
+      trk[p].c_last   <= CYCLE_W'(count);
+      trk[p].t_last   <= origin_tb + 64'(to_units(edge_time));
+      trk[p].ui       <= UI_W'(longint'(ui_p[p] * (2.0 ** 40)));
+      trk[p].acquired <= lane_acq[p];
+      trk[p].degraded <= lane_deg[p];
+    end
+
+    // the tracker state of the cycle after a start record is the one used
+    if (fresh_valid) begin
+      for (int i = 0; i < int'(fresh.ncand); i++) begin
+        if (!lane_acq[fresh.phys]) begin
+          fresh.cand_status[i] = 2'(STAT_INVALID);
+        end else if (lane_deg[fresh.phys] && fresh.cand_status[i] == 2'(STAT_VALID)) begin
+          fresh.cand_status[i] = 2'(STAT_DEGRADED);
+        end
+      end
+      exp_q.push_back(fresh);
+      fresh_valid = 1'b0;
+    end
+
+    // a tracker estimate a second away from the time base, seen only by the
+    // start record of the previous cycle
+    if (wild_next) begin
+      for (int p = 0; p < LANES; p++) begin
+        trk[p].t_last <= origin_tb + 64'(to_units(t_now)) + 64'h0000_8000_0000_0000;
+        trk[p].c_last <= CYCLE_W'(0);
+      end
+      wild_next = 1'b0;
+    end
+
+    if (active_prev) begin
+      // clear events
+      if (in_reset) begin
+        in_reset     = 1'b0;
+        aligned_prev = 1'b0;
+      end
+      aligned <= aligned_set;
+      if (aligned_set != aligned_prev) note_clear();
+      aligned_prev = aligned_set;
+      // a start record in the cycle of the fault
+      if (req_fault) begin
+        item_t it;
+        fault <= 1'b1;
+        req_fault = 1'b0;
+        note_clear();
+        it       = '0;
+        it.lane  = 5'($urandom % PCS_LANES);
+        it.round = next_round - 1;
+        it.depth = DEPTH_W'(lane_depth(int'(it.lane), it.round));
+        start_q.push_front(it);
+      end
+      if (req_reacq >= 0) begin
+        trk_reacq[req_reacq] <= 1'b1;
+        req_reacq = -1;
+        note_clear();
+      end
+
+      // rounds reach the calculator after the latest lane plus a fixed delay
+      while (t_now >= round_wire(
+          next_round
+      ) + MAX_SKEW + DELIVER_NS) begin
+        queue_round(next_round);
+        next_round++;
+      end
+
+      // a tag newer than the tracker's last count maps with a negative count
+      if (future_start) begin
+        item_t  it;
+        longint b;
+        it      = '0;
+        it.lane = 5'($urandom % PCS_LANES);
+        b       = next_round;
+        while (lane_time(int'(it.lane), b) < t_now + 10.0) b++;
+        it.round     = b;
+        it.depth     = DEPTH_W'(lane_depth(int'(it.lane), b));
+        future_start = 1'b0;
+        start_q.push_front(it);
+      end
+      if (wild_start) begin
+        item_t it;
+        it         = '0;
+        it.lane    = 5'($urandom % PCS_LANES);
+        it.round   = next_round - 1;
+        it.depth   = DEPTH_W'(lane_depth(int'(it.lane), it.round));
+        it.wild    = 1'b1;
+        wild_start = 1'b0;
+        wild_next  = 1'b1;
+        start_q.push_front(it);
+      end
+      if (start_q.size() > 0 && start_q[0].due <= cyc) emit_start(start_q.pop_front());
+      if (mrk_q.size() > 0 && mrk_q[0].due <= cyc) emit_marker(mrk_q.pop_front());
+
+      if (pend_valid && pend_complete && cyc > pend_last + SET_WIN + starts_since) begin
+        set_present[0] = set_present[1];
+        set_status[0]  = set_status[1];
+        for (int k = 0; k < PCS_LANES; k++) begin
+          set_off[0][k] = set_off[1][k];
+          set_chk[0][k] = set_chk[1][k];
+          set_dep[0][k] = set_dep[1][k];
+        end
+        pend_valid = 1'b0;
+      end
+    end else begin
+      aligned <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Scenario
+  // ==========================================================================
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // tracker status changes land well clear of any round being mapped
+  task automatic quiet_point();
+    int seen;
+    seen = rounds_done;
+    while (rounds_done == seen) wait_cycles(1);
+    wait_cycles(150);
+  endtask
+
+  task automatic step_tod(input big_t amount);
+    step_amount = amount;
+    req_step    = 1'b1;
+    wait_cycles(1);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // time base 3 us below 2^32 ns, time of day 6 us below a second
+    origin_tb = 64'h0001_0000_0000_0000 - 64'(to_units(3000.0));
+    e40 = 88'(origin_tb) << 24;
+    t_now = 0.0;
+    epoch = 5;
+    tod_off[epoch] = big_t'(64'hFFFF_FFFF) * NS_WRAP + big_t'(to_units(1.0e9 - 6000.0)) -
+        big_t'(origin_tb);
+    lat_e[epoch] = 0;
+    asym_e[epoch] = 0;
+    req_lat_model = '0;
+    req_asym_model = '0;
+    pend_model = 1'b0;
+
+    for (int p = 0; p < LANES; p++) begin
+      ui_p[p]     = UI_NS * (1.0 + PPM * 1.0e-6);
+      phase_p[p]  = -(65100.0 + 37.0 * p + real'($urandom % 1000) / 1000.0) * 64.0 * ui_p[p];
+      lane_acq[p] = 1'b1;
+      lane_deg[p] = 1'b0;
+    end
+    place_lanes(0);
+
+    port_cfg     = '0;
+    tod          = '0;
+    trk          = '0;
+    trk_reacq    = '0;
+    aligned      = 1'b0;
+    fault        = 1'b0;
+    start_valid  = 1'b0;
+    start        = '0;
+    mrk_valid    = 1'b0;
+    mrk          = '0;
+    cfg_latency  = OFS_W'(to_units(37.5));
+    cfg_asym     = OFS_W'(to_units(1.25));
+
+    // reset, then a start in the first cycle after it
+    future_start = 1'b1;
+    wait_cycles(12);
+    start_prob = 0.12;
+    wait_cycles(4000);
+
+    // latency and asymmetry under heavy traffic
+    start_prob = 0.3;
+    wait_cycles(300);
+    future_start = 1'b1;
+    cfg_latency = OFS_W'(to_units(52.125));
+    cfg_asym    = OFS_W'(-to_units(3.5));
+    wait_cycles(600);
+
+    // steps between start and conversion
+    step_tod(big_t'(to_units(1234.5678)));
+    wait_cycles(600);
+    step_tod(-big_t'(to_units(777.25)));
+    wait_cycles(300);
+    start_prob = 0.12;
+
+    // degraded tracker
+    quiet_point();
+    lane_deg[2] = 1'b1;
+    wait_cycles(400);
+    quiet_point();
+    lane_deg[2] = 1'b0;
+    wait_cycles(400);
+    future_start = 1'b1;
+
+    // reacquisition and a tracker out of lock
+    quiet_point();
+    req_reacq   = 1;
+    lane_acq[1] = 1'b0;
+    wait_cycles(400);
+    quiet_point();
+    lane_acq[1] = 1'b1;
+    wait_cycles(700);
+
+    // port fault, marker parity error
+    req_fault = 1'b1;
+    wait_cycles(400);
+    perr_word = 2;
+    wait_cycles(700);
+
+    // coarse checks
+    // the latest lane arrives six blocks late, which its depth contradicts
+    bump_lane = 0;
+    for (int k = 1; k < PCS_LANES; k++) begin
+      if (lane_time(k, next_round) > lane_time(bump_lane, next_round)) bump_lane = k;
+    end
+    bump_blocks = 6;
+    wait_cycles(500);
+    bad_depth = 1'b1;
+    wait_cycles(50);
+    bad_fault = 1'b1;
+    wait_cycles(50);
+    future_start = 1'b1;
+    wait_cycles(100);
+    wild_start = 1'b1;
+    wait_cycles(100);
+    double_round = 1'b1;
+    wait_cycles(400);
+
+    // negative latency puts stamps past the next second
+    cfg_latency = OFS_W'(-to_units(20000.0));
+    wait_cycles(100);
+    begin
+      big_t total;
+      big_t nsfrac;
+      total  = big_t'(e40[87:24]) + tod_off[epoch];
+      nsfrac = total % NS_WRAP;
+      step_tod(NS_WRAP - big_t'(to_units(10000.0)) - nsfrac);
+    end
+    wait_cycles(600);
+    cfg_latency = OFS_W'(to_units(10.0));
+    wait_cycles(300);
+
+    // retrain with another lane assignment
+    aligned_set = 1'b0;
+    wait_cycles(50);
+    place_lanes(next_round + 1);
+    aligned_set = 1'b1;
+    wait_cycles(1000);
+
+    // core reset in mid-traffic, then a start in the first cycle after it
+    reset_left   = 6;
+    future_start = 1'b1;
+    wait_cycles(1200);
+
+    start_prob = 0.0;
+    wait_cycles(200);
+
+    if (exp_q.size() != 0) fail($sformatf("%0d starts without a stamp", exp_q.size()));
+    if (n_valid < 500) fail("too few valid stamps");
+    if (n_degraded < 20) fail("too few degraded stamps");
+    if (n_borrow < 1) fail("no stamp borrowed a second");
+    if (n_carry < 1) fail("no stamp carried into the next second");
+    if (n_ofs_chk < 1000) fail("offset registers were rarely checked");
+    if (n_future < 2) fail("too few stamps with a negative count were checked");
+    if (n_check_invalid < 1) fail("no stamp was invalid by the offset check alone");
+
+    $display("stamps %0d: valid %0d, degraded %0d, invalid %0d", n_stamps, n_valid, n_degraded,
+             n_invalid);
+    $display("borrow %0d, carry %0d, epochs %0d, zstep %0d, largest error %0d units", n_borrow,
+             n_carry, n_epochs, n_zstep, max_err);
+    $display("negative counts %0d, offset check failures %0d, offset register checks %0d",
+             n_future, n_check_invalid, n_ofs_chk);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
