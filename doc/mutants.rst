@@ -1,0 +1,149 @@
+=====================================
+Melfi-TSU Mutant Runs
+=====================================
+
+1. Method
+=========
+
+A mutant is a deliberate one-line fault in the RTL, applied to a copy of
+``rtl/`` and run against the unit test of its unit. A mutant that the test
+fails on is killed, and a mutant that passes shows a gap in the test unless
+it is equivalent to the design. ``make mutants`` runs the whole table.
+
+1.1 Draw
+--------
+
+``dv/mutants/draw.py`` reads every unit RTL file, that is every file in
+``rtl/`` except the package, the wrappers (``mtsu_sync``, ``mtsu_rst_sync``,
+``mtsu_cdc_fifo``, ``mtsu_fifo``, ``mtsu_ram_1r1w``, ``mtsu_clk_gate``) and
+the two assembly levels ``mtsu_port`` and ``mtsu_top``. A candidate line is a
+complete assignment, return or ``if`` condition on one line, outside the
+assertion section under ```ifndef SYNTHESIS``. Declarations, comments,
+instance connections, loop headers and lines that name the reset are not
+candidates. The draw depends on the text it reads, so it can be repeated
+only against the RTL as it stood when the table was drawn.
+
+A line is control when it is a condition, when its result is a compare or a
+Boolean of single bits, when it steps a counter by one, or when the name it
+assigns marks a state, valid, ready, counter, pointer, lock or enable signal.
+Every other line is datapath. Each class is shuffled with ``shuf`` from a
+fixed random source, and 15 lines are taken from each, with at most
+⌈15 / units⌉ per unit in a class so that the faults spread across the units.
+
+The fault of a line is taken from the operators below. Every place on the
+right-hand side or in the condition where an operator applies is listed in
+the order of the table, and the line number modulo the count of places picks
+one. A place inside a width cast or a replication count is skipped, because
+a fault there mostly resizes a value.
+
+The following table lists the operators.
+
+=== ===================== =====================
+#   Old                   New
+=== ===================== =====================
+1   ``==``                ``!=``
+2   ``!=``                ``==``
+3   ``&&``                ``||``
+4   ``||``                ``&&``
+5   ``<``                 ``<=``
+6   ``<=``                ``<``
+7   ``>``                 ``>=``
+8   ``>=``                ``>``
+9   ``+ 1``, ``- 1``      ``+ 2``, ``- 2``
+10  ``!x``, ``~x``        ``x``
+11  ``1'b1``              ``1'b0``
+12  ``1'b0``              ``1'b1``
+13  ``x[n]``              ``x[n+1]``
+14  ``a | b``             ``a & b``
+15  ``a & b``             ``a | b``
+16  ``a ^ b``             ``a | b``
+=== ===================== =====================
+
+The table ``dv/mutants/mutants.tsv`` holds the id, file, line, class, old
+text, new text and unit test of every mutant. The draw is made once. A row
+leaves the table only when its mutant does not build or its line is gone,
+and a later draw (``draw.py --add``) appends rows for lines not yet drawn.
+
+1.2 Run
+-------
+
+``dv/mutants/run.py`` first runs every named unit test on the design, since
+a kill means nothing where the test already fails. It then copies ``rtl/``
+into ``build/mutants/<id>/rtl``, checks that the old text still stands at
+its line (or, after later edits, exactly once in the file), applies the new
+text and runs the unit test in the simulator with the plusargs and seed of
+``dv/tests/unit.txt``. Mutants run in parallel, each with a wall-clock limit
+of 300 s.
+
+The following table gives the outcomes.
+
+============ ============================================================ =========
+Outcome      Condition                                                    Counts as
+============ ============================================================ =========
+killed       Exit code not zero, an error or failed assertion, a
+             ``$fatal`` from the testbench watchdog, or no
+             ``TEST PASSED``                                              kill
+survived     The test passes                                              failure
+waived       Survived, and listed in ``dv/mutants/waivers.tsv``           pass
+no-build     The simulator reports a compile error                        neither
+timeout      The wall-clock limit ran out                                 failure
+line gone    The old text is no longer in the file                        neither
+pending      The unit test is not yet in ``dv/tests/unit.txt``            neither
+============ ============================================================ =========
+
+The run prints one line per mutant and closes with
+``N killed, N survived, N not built``. It exits with an error when a mutant
+survives without a waiver, when a mutant times out, or when a unit test
+fails on the design. At most two survivors can be waived, each with a
+reason, and only when the mutant is shown equivalent.
+
+2. Results
+==========
+
+The table holds 30 mutants, 15 control and 15 datapath, over all nine units.
+Every mutant built, and every unit test passed on the design. The following
+table gives the counts per unit.
+
+============= ======= ======== ======== ====== ========
+Unit test     Control Datapath Mutants  Killed Survived
+============= ======= ======== ======== ====== ========
+lane_rx       0       2        2        2      0
+marker_lock   2       0        2        2      0
+deskew        2       2        4        4      0
+pcs_decode    2       1        3        3      0
+lane_tracker  1       2        3        2      1
+stamp         2       2        4        3      1
+tod           2       2        4        3      1
+frame_out     2       2        4        4      0
+regs          2       2        4        4      0
+Total         15      15       30       27     3
+============= ======= ======== ======== ====== ========
+
+The first failure of 20 kills was an error from a testbench check, of 4 a
+concurrent assertion in the RTL, and of 3 a ``$fatal`` from a testbench
+check. No kill came from a watchdog, and no mutant timed out.
+
+3. Survivors
+============
+
+None of the three survivors is equivalent to the design, so none is waived,
+and ``make mutants`` fails until their tests are added. Each suggested check
+was tried on a copy of the testbench or RTL, where it passes on the design
+and kills the mutant.
+
+The following table gives the survivors and their disposition.
+
+==== ================================ =========================================== ============================================
+Id   Line                             Why it survived                             Test to add
+==== ================================ =========================================== ============================================
+m01  ``mtsu_stamp_offsets.sv:168``    Every lane after lane 0 counts as in        Raise ``fault`` or one ``trk_reacq`` bit
+     ``collect_lane == '0`` becomes   sequence, so the rest of a marker round     after marker word 2. ``offsets_valid`` must
+     ``!=``                           after a clear commits an offset set. The    stay low, and stamps INVALID, until the
+                                      stamp test never clears inside a round.     next complete round.
+m03  ``mtsu_tod.sv:150``              A rate below nominal + limit whose high     Set the rate to nominal + limit - 1 and
+     ``>`` becomes ``>=``             22 bits equal the limit's is clamped. The   nominal - limit + 1, and check that the
+                                      test uses no rate that close to a limit.    applied rate equals the rate word.
+m15  ``mtsu_lane_tracker.sv:386``     A restart reloads F about 1.3 ppm above     Assert in ``mtsu_lane_tracker`` that the
+     ``1'b0`` becomes ``1'b1``        nominal. The loop removes the offset like   high segment of F equals the nominal one
+                                      any lane ppm, inside the test's limits.     two cycles after a restart ends.
+==== ================================ =========================================== ============================================
