@@ -91,6 +91,7 @@ module tb;
   real                         start_prob = 0.0;
   logic                        aligned_set = 1'b1;
   logic                        req_fault = 1'b0;
+  logic                        mid_fault_done = 1'b0;
   int                          req_reacq = -1;
   logic                        req_step = 1'b0;
   big_t                        step_amount = '0;
@@ -593,6 +594,11 @@ module tb;
       mrk.phys[i]  <= LANE_W'(perm[k]);
       mrk.depth[i] <= round_depth[it.round][k];
       mrk.tag[i]   <= round_tag[it.round][k];
+    end
+    if (w == 2 && cyc > 3000 && !mid_fault_done) begin
+      req_fault      = 1'b1;
+      mid_fault_done = 1'b1;
+      $display("fault inside the marker round at cycle %0d", cyc);
     end
     if (w == 0) begin
       pend_valid    = 1'b1;

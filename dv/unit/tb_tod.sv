@@ -276,6 +276,10 @@ module tb;
     check_rate(tod_cfg.nominal - lim);
     tod_cfg.rate = tod_cfg.nominal + (lim >> 1);
     check_rate(tod_cfg.rate);
+    tod_cfg.rate = tod_cfg.nominal + lim - 44'd1;
+    check_rate(tod_cfg.rate);
+    tod_cfg.rate = tod_cfg.nominal - lim + 44'd1;
+    check_rate(tod_cfg.rate);
 
     // PPS and the unstepped rollover at the fast rate
     cycles(130_000);
