@@ -45,10 +45,12 @@ At each sample the loop computes
 
 F is the frequency state in core cycles per lane cycle with 40 fraction bits
 and resets to 575 / 402.83203125. The period is P = F × ``rate``, computed
-from F with 23 fraction bits and the rate with 31 fraction bits. Byte
-products of F times halves of the rate are paired into four partial
-products and summed in 16-bit digits, six cycles from F to P. A change of the
-rate word therefore rescales P without disturbing the fit. Because e is read
+from F with 23 fraction bits and the rate with 31 fraction bits. Products
+of single bytes are formed first and joined into bytes of F times halves of
+the rate, which are paired into four partial products and summed in 16-bit
+digits, six cycles from F to P. The rate word is registered on entry and
+reaches P seven cycles after it changes on ``rate``. A change of the rate
+word therefore rescales P without disturbing the fit. Because e is read
 as cycles, the integral gain is scaled by 1 / ``rate`` (about 0.575).
 
 The time base difference is taken from the low 24 bits of ``tb``, so the fit

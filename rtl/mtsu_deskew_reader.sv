@@ -238,13 +238,25 @@ module mtsu_deskew_reader
   logic [   GROUPS-1:0][DEPTH_W-1:0] group_min;
   logic [  DEPTH_W-1:0]              round_min;
 
+  // A depth that is no greater than every other in its group is the minimum.
+  // All pairs are compared at once and the winners are ORed, which is exact
+  // because tied winners hold the same value.
+  logic [   GROUPS-1:0][GROUP_N-1:0] group_win;
+
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      group_min[g] = skew_depth_q[g*GROUP_N];
-      for (int i = 1; i < GROUP_N; i++) begin
-        if (skew_depth_q[g*GROUP_N+i] < group_min[g]) begin
-          group_min[g] = skew_depth_q[g*GROUP_N+i];
+      for (int i = 0; i < GROUP_N; i++) begin
+        group_win[g][i] = 1'b1;
+        for (int j = 0; j < GROUP_N; j++) begin
+          if (j != i && skew_depth_q[g*GROUP_N+j] < skew_depth_q[g*GROUP_N+i]) begin
+            group_win[g][i] = 1'b0;
+          end
         end
+      end
+
+      group_min[g] = '0;
+      for (int i = 0; i < GROUP_N; i++) begin
+        group_min[g] |= group_win[g][i] ? skew_depth_q[g*GROUP_N+i] : '0;
       end
     end
     round_min = group_min_q[0];

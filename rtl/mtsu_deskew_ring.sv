@@ -57,7 +57,11 @@ module mtsu_deskew_ring
 
   logic [SLOTS-1:0][ ADDR_W-1:0] mark_pos_d;
   logic [SLOTS-1:0][DEPTH_W-1:0] age_d;
+  logic [SLOTS-1:0][DEPTH_W-1:0] occ_keep;
+  logic [SLOTS-1:0][DEPTH_W-1:0] occ_take;
   logic [SLOTS-1:0][DEPTH_W-1:0] occ_d;
+  logic [SLOTS-1:0]              nonempty_d;
+  logic [SLOTS-1:0]              over_d;
   logic [SLOTS-1:0]              wr_hit;
 
   assign waddr = wr_ptr_q[wr_slot];
@@ -81,13 +85,32 @@ module mtsu_deskew_ring
         age_d[s] = age_q[s] + 1'b1;
       end
 
-      // occupancy
+      // occupancy without and with a take
       if (load) begin
-        occ_d[s] = age_d[s];
+        occ_keep[s] = age_d[s];
+        occ_take[s] = age_d[s];
       end else if (!aligned) begin
-        occ_d[s] = '0;
+        occ_keep[s] = '0;
+        occ_take[s] = '0;
       end else begin
-        occ_d[s] = occ_q[s] + DEPTH_W'(wr_hit[s]) - DEPTH_W'(take);
+        occ_keep[s] = occ_q[s] + DEPTH_W'(wr_hit[s]);
+        occ_take[s] = occ_q[s] + DEPTH_W'(wr_hit[s]) - 1'b1;
+      end
+    end
+  end
+
+  // The take decision depends on out_ready, which arrives late, so both
+  // occupancy results and their flags are formed ahead and selected last.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (take) begin
+        occ_d[s]      = occ_take[s];
+        nonempty_d[s] = (occ_take[s] != '0);
+        over_d[s]     = (int'(occ_take[s]) > LIMIT);
+      end else begin
+        occ_d[s]      = occ_keep[s];
+        nonempty_d[s] = (occ_keep[s] != '0);
+        over_d[s]     = (int'(occ_keep[s]) > LIMIT);
       end
     end
   end
@@ -120,10 +143,10 @@ module mtsu_deskew_ring
           rd_ptr_q[s] <= (rd_ptr_q[s] == ring_last(s)) ? ring_base(s) : rd_ptr_q[s] + 1'b1;
         end
 
-        nonempty_q[s] <= (occ_d[s] != '0);
-        over_q[s]     <= (int'(occ_d[s]) > LIMIT);
-        age_ok_q[s]   <= (int'(age_d[s]) <= LIMIT);
+        age_ok_q[s] <= (int'(age_d[s]) <= LIMIT);
       end
+      nonempty_q <= nonempty_d;
+      over_q     <= over_d;
       mark_pos_q <= mark_pos_d;
       age_q      <= age_d;
       occ_q      <= occ_d;

@@ -5,18 +5,18 @@
 module mtsu_lane_tracker
   import mtsu_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input trk_cfg_t              trk_cfg,
-  input logic     [  TB_W-1:0] tb,
-  input logic     [RATE_W-1:0] rate,
+    input trk_cfg_t              trk_cfg,
+    input logic     [  TB_W-1:0] tb,
+    input logic     [RATE_W-1:0] rate,
 
-  input logic [CYCLE_W-1:0] lane_gray,
+    input logic [CYCLE_W-1:0] lane_gray,
 
-  output trk_t trk,
-  output logic reacq,
-  output logic gray_jump
+    output trk_t trk,
+    output logic reacq,
+    output logic gray_jump
 );
 
   // ==========================================================================
@@ -31,6 +31,7 @@ module mtsu_lane_tracker
   localparam int SEG_W = 24;
   localparam int UP_W = TB_W - SEG_W;
   localparam int MID_W = 24;
+  localparam int MLO_W = MID_W / 2;
   localparam int TOP_W = UP_W - MID_W;
 
   // frequency state: core cycles per lane cycle, 40 fraction bits
@@ -102,13 +103,13 @@ module mtsu_lane_tracker
   logic [  SEG_W-1:0] elo1_q;
 
   mtsu_sync #(
-    .WIDTH (CYCLE_W),
-    .STAGES(2)
+      .WIDTH (CYCLE_W),
+      .STAGES(2)
   ) u_gray_sync (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .d    (lane_gray),
-    .q    (gray_sync)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (lane_gray),
+      .q    (gray_sync)
   );
 
   // The synchronizer output in the cycle after edge k + 1 holds the count
@@ -405,34 +406,39 @@ module mtsu_lane_tracker
   // Period multiply
   // ==========================================================================
 
-  // Frequency 1.23 times rate 1.31. Bytes of the frequency times halves of
-  // the rate are formed first, paired into four 16-bit partial products, then
-  // summed in 16-bit digits.
-  logic [MF_W-1:0] mul_f_q;
-  logic [    23:0] q00_q;
-  logic [    23:0] q10_q;
-  logic [    23:0] q20_q;
-  logic [    23:0] q01_q;
-  logic [    23:0] q11_q;
-  logic [    23:0] q21_q;
-  logic [    31:0] pp_ll_q;
-  logic [    31:0] pp_lh_q;
-  logic [    23:0] pp_hl_q;
-  logic [    23:0] pp_hh_q;
-  logic [    15:0] dig0_q;
-  logic [    17:0] dig1_q;
-  logic [    17:0] dig2_q;
-  logic [     7:0] dig3_q;
-  logic [    15:0] res0_q;
-  logic [    15:0] res1_q;
-  logic [    17:0] res2_q;
-  logic [     7:0] res3_q;
-  logic [MP_W-1:0] prod;
+  // Frequency 1.23 times rate 1.31. Byte by byte products are formed first,
+  // joined into bytes of the frequency times halves of the rate, paired into
+  // four 16-bit partial products, then summed in 16-bit digits.
+  localparam int F_BYTES = MF_W / 8;
+  localparam int R_BYTES = MR_W / 8;
 
+  logic [   MF_W-1:0]                    mul_f;
+  logic [F_BYTES-1:0][R_BYTES-1:0][15:0] byte_q;
+  logic [       23:0]                    q00_q;
+  logic [       23:0]                    q10_q;
+  logic [       23:0]                    q20_q;
+  logic [       23:0]                    q01_q;
+  logic [       23:0]                    q11_q;
+  logic [       23:0]                    q21_q;
+  logic [       31:0]                    pp_ll_q;
+  logic [       31:0]                    pp_lh_q;
+  logic [       23:0]                    pp_hl_q;
+  logic [       23:0]                    pp_hh_q;
+  logic [       15:0]                    dig0_q;
+  logic [       17:0]                    dig1_q;
+  logic [       17:0]                    dig2_q;
+  logic [        7:0]                    dig3_q;
+  logic [       15:0]                    res0_q;
+  logic [       15:0]                    res1_q;
+  logic [       17:0]                    res2_q;
+  logic [        7:0]                    res3_q;
+  logic [   MP_W-1:0]                    prod;
+
+  assign mul_f = freq_res[FREQ_FRAC_W:FREQ_FRAC_W-MF_W+1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mul_f_q <= '0;
+      byte_q  <= '0;
       q00_q   <= '0;
       q10_q   <= '0;
       q20_q   <= '0;
@@ -452,15 +458,20 @@ module mtsu_lane_tracker
       res2_q  <= '0;
       res3_q  <= '0;
     end else begin
-      mul_f_q <= freq_res[FREQ_FRAC_W:FREQ_FRAC_W-MF_W+1];
+      // byte by byte products
+      for (int i = 0; i < F_BYTES; i++) begin
+        for (int k = 0; k < R_BYTES; k++) begin
+          byte_q[i][k] <= mul_f[8*i+:8] * rate_mul_q[8*k+:8];
+        end
+      end
 
-      // byte products
-      q00_q   <= mul_f_q[7:0] * rate_mul_q[15:0];
-      q10_q   <= mul_f_q[15:8] * rate_mul_q[15:0];
-      q20_q   <= mul_f_q[23:16] * rate_mul_q[15:0];
-      q01_q   <= mul_f_q[7:0] * rate_mul_q[31:16];
-      q11_q   <= mul_f_q[15:8] * rate_mul_q[31:16];
-      q21_q   <= mul_f_q[23:16] * rate_mul_q[31:16];
+      // bytes of the frequency times halves of the rate
+      q00_q   <= 24'(byte_q[0][0]) + {byte_q[0][1], 8'h00};
+      q10_q   <= 24'(byte_q[1][0]) + {byte_q[1][1], 8'h00};
+      q20_q   <= 24'(byte_q[2][0]) + {byte_q[2][1], 8'h00};
+      q01_q   <= 24'(byte_q[0][2]) + {byte_q[0][3], 8'h00};
+      q11_q   <= 24'(byte_q[1][2]) + {byte_q[1][3], 8'h00};
+      q21_q   <= 24'(byte_q[2][2]) + {byte_q[2][3], 8'h00};
 
       // partial products
       pp_ll_q <= {q10_q + 24'(q00_q[23:8]), q00_q[7:0]};
@@ -542,10 +553,9 @@ module mtsu_lane_tracker
   logic signed [      2:0] cy1_q;
   logic        [ UP_W-1:0] up1_q;
   logic        [MID_W-1:0] mid_sum;
+  logic        [MLO_W-1:0] mid_lo_sum;
+  logic signed [      1:0] mid_lo_carry;
   logic signed [      1:0] mid_carry;
-  logic                    mid_ones;
-  logic                    mid_zero;
-  logic                    mid_one;
   logic        [SEG_W-1:0] lo2_q;
   logic        [MID_W-1:0] mid2_q;
   logic signed [      1:0] cy2_q;
@@ -554,18 +564,34 @@ module mtsu_lane_tracker
   trk_t                    out2_q;
   trk_t                    out3_q;
 
-  assign lo_sum = $signed({2'b00, elo4_q}) + (SEG_W + 2)'(ph4_q >>> (PH_FRAC_W - TB_FRAC_W));
+  assign lo_sum  = $signed({2'b00, elo4_q}) + (SEG_W + 2)'(ph4_q >>> (PH_FRAC_W - TB_FRAC_W));
   assign lo_wrap = tb[SEG_W-1:0] < elo4_q;
-  assign mid_sum = up1_q[MID_W-1:0] + MID_W'(cy1_q);
 
-  // The carry out of the middle segment is decoded from its value, because
-  // the incoming carry is only -2 to +1. This keeps it off the adder chain.
-  assign mid_ones = &up1_q[MID_W-1:0];
-  assign mid_zero = up1_q[MID_W-1:0] == '0;
-  assign mid_one = up1_q[MID_W-1:0] == MID_W'(1);
-  assign mid_carry = (cy1_q == 3'sd1 && mid_ones) ? 2'sd1 :
-                     ((cy1_q == -3'sd1 && mid_zero) || (cy1_q == -3'sd2 && (mid_zero || mid_one))) ? -2'sd1 :
-                     2'sd0;
+  // The carries out of the middle segment and of its low half are decoded
+  // from their values, because the incoming carry is only -2 to +1. This
+  // keeps them off the adder chains.
+  function automatic logic signed [1:0] carry_out(input logic [MID_W-1:0] value, input int width,
+                                                  input logic signed [2:0] carry_in);
+    logic [MID_W-1:0] mask;
+    logic             ones;
+    logic             zero;
+    logic             one;
+    mask = (MID_W'(1) << width) - 1'b1;
+    ones = (value & mask) == mask;
+    zero = (value & mask) == '0;
+    one  = (value & mask) == MID_W'(1);
+    if (carry_in == 3'sd1 && ones) begin
+      return 2'sd1;
+    end else if ((carry_in == -3'sd1 && zero) || (carry_in == -3'sd2 && (zero || one))) begin
+      return -2'sd1;
+    end
+    return 2'sd0;
+  endfunction
+
+  assign mid_lo_sum   = up1_q[MLO_W-1:0] + MLO_W'(cy1_q);
+  assign mid_lo_carry = carry_out(up1_q[MID_W-1:0], MLO_W, cy1_q);
+  assign mid_sum      = {up1_q[MID_W-1:MLO_W] + (MID_W - MLO_W)'(mid_lo_carry), mid_lo_sum};
+  assign mid_carry    = carry_out(up1_q[MID_W-1:0], MID_W, cy1_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -638,6 +664,10 @@ module mtsu_lane_tracker
 
   a_step_legal :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({adv2_q, same2_q, jump2_q}));
+
+  a_restart_nominal_freq :
+  assert property (@(posedge clk) disable iff (!rst_n) init3_q ##1 !init3_q |=> freq_hi_q ==
+      FREQ_NOMINAL[FREQ_W-1:FREQ_LO_W]);
 `endif
 
 endmodule

@@ -5,23 +5,23 @@
 module mtsu_tod
   import mtsu_pkg::*;
 #(
-  // reset value of the unstepped nanoseconds, so a testbench can reach the
-  // rollover without a step
-  parameter logic [NS_W-1:0] NS_RESET = '0
+    // reset value of the unstepped nanoseconds, so a testbench can reach the
+    // rollover without a step
+    parameter logic [NS_W-1:0] NS_RESET = '0
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input tod_cfg_t tod_cfg,
-  input logic     step_valid,
-  input step_t    step,
-  input logic     zstep_req,
+    input tod_cfg_t tod_cfg,
+    input logic     step_valid,
+    input step_t    step,
+    input logic     zstep_req,
 
-  output tod_t              tod,
-  output logic [RATE_W-1:0] rate,
+    output tod_t              tod,
+    output logic [RATE_W-1:0] rate,
 
-  output logic       pps_out,
-  output logic [7:0] pps_code
+    output logic       pps_out,
+    output logic [7:0] pps_code
 );
 
   // ==========================================================================
@@ -39,6 +39,7 @@ module mtsu_tod
   localparam int NSL_W = 15;
   localparam int NSH_W = NS_W - NSL_W;
   localparam int SHALF_W = SEC_W / 2;
+  localparam int SQTR_W = SEC_W / 4;
 
   // 10^9 split at bit 15
   localparam logic [NSH_W-1:0] NS_H = NSH_W'(30517);
@@ -340,6 +341,7 @@ module mtsu_tod
   logic       [   NS_W-1:0] next_ns_q;
   logic                     next_cy_q;
   logic       [  SHALF_W:0] sec_lo_q;
+  logic       [SHALF_W-1:0] sec_hi_q;
   logic       [  SEC_W-1:0] next_sec_q;
   logic                     real_q;
   logic       [        3:0] gap_q;
@@ -373,6 +375,7 @@ module mtsu_tod
       next_ns_q   <= '0;
       next_cy_q   <= 1'b0;
       sec_lo_q    <= '0;
+      sec_hi_q    <= '0;
       next_sec_q  <= '0;
       real_q      <= 1'b0;
       gap_q       <= '0;
@@ -384,6 +387,12 @@ module mtsu_tod
       epoch_q     <= '0;
     end else begin
       apply_d_q <= apply;
+
+      // Both halves of the seconds are summed every cycle, outside the state
+      // decode. Their operands are stable from STP_SEC_LO to STP_SEC_HI.
+      sec_lo_q  <= {1'b0, off_sec_q[SHALF_W-1:0]} + {1'b0, add_sec_q[SHALF_W-1:0]}
+                   + (SHALF_W + 1)'(next_cy_q);
+      sec_hi_q <= off_sec_q[SEC_W-1:SHALF_W] + add_sec_q[SEC_W-1:SHALF_W];
 
       // requests
       if (step_valid) begin
@@ -455,16 +464,11 @@ module mtsu_tod
 
         // seconds
         STP_SEC_LO: begin
-          sec_lo_q <= {1'b0, off_sec_q[SHALF_W-1:0]} + {1'b0, add_sec_q[SHALF_W-1:0]}
-                      + (SHALF_W + 1)'(next_cy_q);
           stp_q <= STP_SEC_HI;
         end
         STP_SEC_HI: begin
-          next_sec_q <= {
-            off_sec_q[SEC_W-1:SHALF_W] + add_sec_q[SEC_W-1:SHALF_W] + SHALF_W'(sec_lo_q[SHALF_W]),
-            sec_lo_q[SHALF_W-1:0]
-          };
-          stp_q <= STP_APPLY;
+          next_sec_q <= {sec_hi_q + SHALF_W'(sec_lo_q[SHALF_W]), sec_lo_q[SHALF_W-1:0]};
+          stp_q      <= STP_APPLY;
         end
 
         STP_APPLY: begin
@@ -498,31 +502,41 @@ module mtsu_tod
   // the change lands between two samples.
   localparam int NRM_STAGES = 6;
 
-  logic [NRM_STAGES:1]             nrm_new_q;
-  logic [NRM_STAGES:1]             nrm_first_q;
-  logic [NRM_STAGES:1][  TB_W-1:0] nrm_tb_q;
-  logic [NRM_STAGES:1][FRAC_W-1:0] nrm_frac_q;
-  logic [         5:1][ SEC_W-1:0] nrm_sec_q;
-  logic [     NSL_W:0]             n1_lo_q;
-  logic [   NSH_W-1:0]             n1_hi_q;
-  logic [      NS_W:0]             n2_sum_q;
-  logic [      NS_W:0]             n3_sum_q;
-  logic [     NSL_W:0]             n3_lo_q;
-  logic [    NS_W-1:0]             n4_ns_q;
-  logic                            n4_cy_q;
-  logic [    NS_W-1:0]             n5_ns_q;
-  logic [   SHALF_W:0]             n5_sec_q;
-  logic [    NS_W-1:0]             n6_ns_q;
-  logic [   SEC_W-1:0]             n6_sec_q;
-  logic [   NSL_W-1:0]             off_n1;
-  logic [   NSH_W-1:0]             off_n2;
-  logic [ SHALF_W-1:0]             off_s5_q;
-  logic [ SHALF_W-1:0]             off_s6_q;
-  logic [     NSH_W:0]             n4_hi;
+  logic [    NRM_STAGES:1]             nrm_new_q;
+  logic [    NRM_STAGES:1]             nrm_first_q;
+  logic [    NRM_STAGES:1][  TB_W-1:0] nrm_tb_q;
+  logic [    NRM_STAGES:1][FRAC_W-1:0] nrm_frac_q;
+  logic [             5:1][ SEC_W-1:0] nrm_sec_q;
+  logic [         NSL_W:0]             n1_lo_q;
+  logic [       NSH_W-1:0]             n1_hi_q;
+  logic [          NS_W:0]             n2_sum_q;
+  logic [          NS_W:0]             n3_sum_q;
+  logic [         NSL_W:0]             n3_lo_q;
+  logic [        NS_W-1:0]             n4_ns_q;
+  logic                                n4_cy_q;
+  logic [        NS_W-1:0]             n5_ns_q;
+  logic [       SHALF_W:0]             n5_sec_q;
+  logic [        NS_W-1:0]             n6_ns_q;
+  logic [       SEC_W-1:0]             n6_sec_q;
+  logic [       NSL_W-1:0]             off_n1;
+  logic [       NSH_W-1:0]             off_n2;
+  logic [     SHALF_W-1:0]             off_s4;
+  logic [        SQTR_W:0]             s5_lo_q;
+  logic [SHALF_W-1:SQTR_W]             off_s5_q;
+  logic [     SHALF_W-1:0]             off_s6_q;
+  logic [        SQTR_W:0]             n5_lo;
+  logic                                n5_lo_cy;
+  logic [         NSH_W:0]             n4_hi;
 
   assign off_n1 = off_ns_q[NSL_W-1:0];
   assign off_n2 = nrm_new_q[1] ? off_ns_q[NS_W-1:NSL_W] : old_ns_q;
   assign n4_hi = {1'b0, n3_sum_q[NS_W-1:NSL_W]} - (NSH_W + 1)'(NS_H) - (NSH_W + 1)'(n3_lo_q[NSL_W]);
+
+  // The low quarter of the seconds is added a stage early, so the late
+  // nanosecond carry only meets short chains.
+  assign off_s4 = nrm_new_q[3] ? off_sec_q[SHALF_W-1:0] : old_sec_q[SHALF_W-1:0];
+  assign n5_lo = {1'b0, s5_lo_q[SQTR_W-1:0]} + (SQTR_W + 1)'(n4_cy_q);
+  assign n5_lo_cy = s5_lo_q[SQTR_W] || n5_lo[SQTR_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -542,6 +556,7 @@ module mtsu_tod
       n5_sec_q    <= '0;
       n6_ns_q     <= '0;
       n6_sec_q    <= '0;
+      s5_lo_q     <= '0;
       off_s5_q    <= '0;
       off_s6_q    <= '0;
     end else begin
@@ -570,10 +585,14 @@ module mtsu_tod
       end
 
       // seconds plus offset and carry
-      off_s5_q <= nrm_new_q[3] ? off_sec_q[SHALF_W-1:0] : old_sec_q[SHALF_W-1:0];
+      s5_lo_q <= {1'b0, nrm_sec_q[3][SQTR_W-1:0]} + {1'b0, off_s4[SQTR_W-1:0]};
+      off_s5_q <= off_s4[SHALF_W-1:SQTR_W];
       off_s6_q <= nrm_new_q[4] ? off_sec_q[SEC_W-1:SHALF_W] : old_sec_q[SEC_W-1:SHALF_W];
       n5_ns_q <= n4_ns_q;
-      n5_sec_q <= {1'b0, nrm_sec_q[4][SHALF_W-1:0]} + {1'b0, off_s5_q} + (SHALF_W + 1)'(n4_cy_q);
+      n5_sec_q <= {
+        {1'b0, nrm_sec_q[4][SHALF_W-1:SQTR_W]} + {1'b0, off_s5_q} + (SHALF_W - SQTR_W + 1)'(n5_lo_cy),
+        n5_lo[SQTR_W-1:0]
+      };
       n6_ns_q <= n5_ns_q;
       n6_sec_q <= {
         nrm_sec_q[5][SEC_W-1:SHALF_W] + off_s6_q + SHALF_W'(n5_sec_q[SHALF_W]),
@@ -615,20 +634,20 @@ module mtsu_tod
   assign early_restart = nrm_first_q[NRM_STAGES] || (fill_q != '1);
 
   mtsu_tod_pps #(
-    .LEAD(PPS_LEAD)
+      .LEAD(PPS_LEAD)
   ) u_pps (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .period    (cfg_q.period),
-    .width     (cfg_q.pps_width),
-    .delay_step(cfg_q.delay_step),
-    .ns        (early.ns),
-    .frac      (early.frac),
-    .tb        (early.tb),
-    .wrap      (early_wrap),
-    .stepped   (early_restart),
-    .pps_out   (pps_out),
-    .pps_code  (pps_code)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .period    (cfg_q.period),
+      .width     (cfg_q.pps_width),
+      .delay_step(cfg_q.delay_step),
+      .ns        (early.ns),
+      .frac      (early.frac),
+      .tb        (early.tb),
+      .wrap      (early_wrap),
+      .stepped   (early_restart),
+      .pps_out   (pps_out),
+      .pps_code  (pps_code)
   );
 
   // ==========================================================================

@@ -5,23 +5,23 @@
 module mtsu_tod_pps
   import mtsu_pkg::*;
 #(
-  parameter int LEAD = 16
+    parameter int LEAD = 16
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic [NS_W-1:0] period,
-  input logic [NS_W-1:0] width,
-  input logic [    15:0] delay_step,
+    input logic [NS_W-1:0] period,
+    input logic [NS_W-1:0] width,
+    input logic [    15:0] delay_step,
 
-  input logic [  NS_W-1:0] ns,
-  input logic [FRAC_W-1:0] frac,
-  input logic [  TB_W-1:0] tb,
-  input logic              wrap,
-  input logic              stepped,
+    input logic [  NS_W-1:0] ns,
+    input logic [FRAC_W-1:0] frac,
+    input logic [  TB_W-1:0] tb,
+    input logic              wrap,
+    input logic              stepped,
 
-  output logic       pps_out,
-  output logic [7:0] pps_code
+    output logic       pps_out,
+    output logic [7:0] pps_code
 );
 
   // ==========================================================================
@@ -157,8 +157,6 @@ module mtsu_tod_pps
     if (!rst_n) begin
       state_q   <= PPS_START;
       snap_q    <= '0;
-      shift_q   <= '0;
-      part_q    <= '0;
       div_lo_q  <= '0;
       bit_q     <= '0;
       add_lo_q  <= '0;
@@ -176,8 +174,6 @@ module mtsu_tod_pps
         unique case (state_q)
           PPS_START: begin
             snap_q  <= ns;
-            shift_q <= ns;
-            part_q  <= '0;
             bit_q   <= DIV_W'(NS_W - 1);
             state_q <= PPS_DIV_LO;
           end
@@ -188,8 +184,6 @@ module mtsu_tod_pps
             state_q  <= PPS_DIV_HI;
           end
           PPS_DIV_HI: begin
-            part_q  <= div_hi[DHI_W] ? part_sh[NS_W-1:0] : {div_hi[HI_W-1:0], div_lo_q[LO_W-1:0]};
-            shift_q <= shift_q << 1;
             if (bit_q == '0) begin
               state_q <= PPS_GAP_LO;
             end else begin
@@ -251,6 +245,21 @@ module mtsu_tod_pps
           default: state_q <= PPS_START;
         endcase
       end
+    end
+  end
+
+  // Division registers are written outside the restart gating. A restart
+  // always passes through PPS_START, which reloads them before use.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_q <= '0;
+      part_q  <= '0;
+    end else if ((state_q & PPS_START) != '0) begin
+      shift_q <= ns;
+      part_q  <= '0;
+    end else if ((state_q & PPS_DIV_HI) != '0) begin
+      shift_q <= shift_q << 1;
+      part_q  <= div_hi[DHI_W] ? part_sh[NS_W-1:0] : {div_hi[HI_W-1:0], div_lo_q[LO_W-1:0]};
     end
   end
 
