@@ -180,3 +180,1247 @@ that arrive in one cycle share one step.
 takes the time-of-day bus, each port's status (``port_stat_t``) and each
 port's event pulses (``port_evt_t``), which it counts. Lane settings are
 driven in the core domain and crossed by the lane front end.
+
+4. Units
+========
+
+4.1 Lane front end
+------------------
+
+``mtsu_lane_rx`` takes one SerDes receive lane, separates the five PCS lanes
+that are bit-interleaved on it, finds the 66-bit block boundaries of each and
+delivers the blocks of locked slots to the core clock domain. Every block
+carries a tag that gives the lane word and bit at which its first sync-header
+bit arrived. The unit is split into ``mtsu_lane_demux`` (word window and bit
+demultiplexer), ``mtsu_lane_gearbox`` (gearbox, block lock, tags and error
+counters) and the crossing logic in ``mtsu_lane_rx`` itself. Everything up to
+the dual-clock FIFO runs on ``lane_clk``.
+
+The following table lists the ports.
+
+============== ====== ============== =========================================
+Port           Dir    Clock          Description
+============== ====== ============== =========================================
+``lane_clk``   in     lane           Recovered lane clock (402.83 MHz)
+``lane_rst_n`` in     async          Lane reset, active low
+``lane_valid`` in     lane           CDR lock, a level
+``lane_data``  in     lane           64 bits per cycle, bit 0 first on the wire
+``lane_gray``  out    lane           Lane cycle count in Gray code, registered
+``clk``        in     core           Core clock (575 MHz)
+``rst_n``      in     core           Synchronized core reset, active low
+``lane_cfg``   in     core           Block lock settings (``lane_cfg_t``)
+``blk_valid``  out    core           Qualifies ``blk`` for one cycle
+``blk``        out    core           Slot, tag and block (``lane_blk_t``)
+``blk_lock``   out    core           Block lock of each slot
+``hdr_err``    out    core           Sync-header errors of each slot, binary
+============== ====== ============== =========================================
+
+The parameter ``CFG`` is the build struct. The unit has no build option of
+its own.
+
+4.1.1 Word capture and cycle counter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lane_data`` and ``lane_valid`` are registered at every lane edge, and the
+16-bit cycle counter advances at the same edge. The word registered at the
+edge that sets the counter to c is lane word c. ``lane_gray`` is a register
+loaded with the Gray code of the new count at that edge, so it changes by
+exactly one bit per lane edge and the tracker can sample it in the core
+domain. The counter wraps from 65535 to 0 and runs whatever the state of
+``lane_valid``. A lane reset clears it, and the first word after the reset is
+released is lane word 1.
+
+4.1.2 Bit demultiplexer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The demultiplexer collects a free-running window of five lane words. The
+window's serial bit i is bit j of its w-th word, with i = 64w + j, and it is
+placed in slot (i mod 5) as slot bit (i div 5), so each slot receives exactly
+64 bits per window. The mapping is fixed wiring. At the end of a window the
+five slot words are loaded into a slot buffer that the gearbox reads one slot
+per lane cycle, slot 0 first, while the next window is collected. A window is
+valid only when ``lane_valid`` was high for all five of its words. The first
+window after a lane reset holds the word registered during the reset and is
+always discarded. Which PCS
+lane a slot carries depends on the phase of the window against the
+interleaving and is left to marker lock. It stays fixed until the next lane
+reset or loss of ``lane_valid``.
+
+4.1.3 Gearbox and block lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One gearbox serves the five slots in turn. The state of each slot is held in
+a five-entry ring of registers that rotates every lane cycle, so the gearbox
+always works on the head entry and writes the result to the tail. A slot
+state holds up to 65 residue bits, the position at which the next slot word
+lands, the lock flag and the lock counters. The slot word is shifted onto the
+residue in one stage, and when at least 66 bits are present the first 66 form
+a block. At most one block is formed per lane cycle, which gives 32 blocks
+from 33 slot words per slot.
+
+Block lock applies these rules to each block that a slot forms. A header is
+valid when its two bits differ (``01`` or ``10``).
+
+============================== ===============================================
+Slot state and header          Action
+============================== ===============================================
+Unlocked, valid header         Count it. At ``lock_good`` consecutive valid
+                               headers the slot locks and its window starts.
+Unlocked, invalid header       Clear the count and slip by one bit.
+Locked, any header             Count it in the window of ``lock_window``
+                               headers. Invalid headers are also counted
+                               toward ``lock_bad`` and in ``hdr_err``.
+Locked, ``lock_bad`` reached   Unlock and slip by one bit.
+Locked, window complete        Clear both window counts.
+============================== ===============================================
+
+A block is passed on when its slot was locked before its header was checked.
+The block that completes the lock is therefore not passed, and the block
+whose header drops lock is. A slip drops the bit that follows the rejected
+block's 66 bits. Each window that is not valid clears the state of every
+slot, so all slots lose lock within one window of ``lane_valid`` falling, and
+blocks are never built from words captured with ``lane_valid`` low.
+
+The sync-header error count of each slot is a 16-bit binary counter with a
+Gray copy in the lane domain. It counts since the last lane reset and wraps
+at 65536.
+
+The settings must satisfy 1 <= ``lock_bad`` <= ``lock_window``, and the reset
+values are 64, 16 and 64 (``LANE_CFG_DEFAULT``). A burst of bad headers is
+certain to drop lock only from 2 x ``lock_bad`` - 1 headers, because a window
+boundary can fall inside it.
+
+4.1.4 Tags
+~~~~~~~~~~
+
+The first sync-header bit of a block always lies in the residue, so it
+belongs to an earlier window than the slot word just added. Let k be its
+slot bit within that window, s the slot and c0 the lane word that opened that
+window. The tag is
+
+* ``tag.cycle`` = (c0 + ((5k + s) >> 6)) mod 65536
+* ``tag.bit_ofs`` = (5k + s) mod 64
+
+The residue reaches two windows back only when it holds 65 bits, and then k
+is 63. The demultiplexer keeps the opening word numbers of the last two
+windows for this purpose. The sum 5k + s is formed with a shift and two adds
+in a second lane stage, and the block is registered in a third before it is
+written to the FIFO.
+
+4.1.5 Crossing to the core clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Passed blocks are written with their slot and tag into an eight-entry
+``mtsu_cdc_fifo``, which the core side empties at one block per core cycle.
+A lane delivers at most 0.97 blocks per lane cycle and the core clock is
+faster, so the FIFO never fills. An assertion checks this. The FIFO output is
+registered before ``blk_valid`` and ``blk``.
+
+``blk_lock`` passes through one ``mtsu_sync`` per slot. The Gray error counts
+pass through ``mtsu_sync`` and are converted to binary in a registered stage,
+so ``hdr_err`` follows the lane count by about three core cycles.
+
+``lane_cfg`` crosses by a toggle handshake. The core side copies
+``lane_cfg`` into a holding register and toggles its request whenever the
+previous request has been acknowledged and the input differs from the held
+value, and once after every reset. The holding register is not written while
+a request is in flight. The lane side synchronizes the request, samples the
+held value, acknowledges and applies the new settings at the end of the
+current window. The window end is a header boundary for every slot, so each
+slot sees the change between two header checks. A change applies within
+about ten lane cycles.
+
+4.1.6 Resets
+~~~~~~~~~~~~
+
+The unit has three reset trees, each released through ``mtsu_rst_sync``. The
+lane side runs on ``lane_rst_n``. The FIFO, the settings handshake and the
+core-side status synchronizers run on ``rst_n`` and ``lane_rst_n`` combined,
+with one release in each clock, so both halves of every crossing are cleared
+together. The following table gives the effect of each reset alone.
+
+=================== ==================================== ======================================
+Item                Lane reset                           Core reset
+=================== ==================================== ======================================
+Cycle counter       Cleared, restarts at lane word 1     Keeps running
+Window and slots    Cleared, all slots unlocked          Keep running and stay locked
+Error counts        Cleared                              Kept
+Applied settings    Reset values until resent            Kept until resent
+Blocks              None pass until relock               Discarded until released
+``blk_valid``       Low                                  Low
+``blk_lock``        Zero                                 Zero, then the lane state
+``hdr_err``         Zero                                 Zero, then the lane counts
+=================== ==================================== ======================================
+
+``blk_valid`` is low in the first core cycle after either reset is released
+and stays low for at least two more. After a core reset, the blocks of locked
+slots resume within a few core cycles without a new lock, and the first block
+delivered is a whole block with its own tag.
+
+4.1.7 Timing
+~~~~~~~~~~~~
+
+After the slot buffer the gearbox has three register stages. The first
+holds the gearbox shifter (a 64-bit word placed at one of 67 positions) and
+the lock decision, which reads the header straight from the residue and runs
+in parallel with the shifter. The second forms the tag, and the third drives
+the FIFO. A slot state is read again only five cycles after it is written,
+which leaves room to split the first stage should a later library need it.
+
+The following table gives the synthesis estimate of one lane front end on
+ASAP7 (RVT cells, slow corner), before layout.
+
+========================= ==============
+Figure                    Value
+========================= ==============
+Cells                     7,990
+Registers                 2,780
+Area                      1,294 um^2
+Worst lane-clock slack    +275 ps at 2.48 ns (gearbox stage)
+========================= ==============
+
+4.1.8 Verification
+~~~~~~~~~~~~~~~~~~
+
+``dv/unit/tb_lane_rx.sv`` drives the unit from its own transmit generator.
+Five PCS lanes of random blocks start at random bit offsets and are
+interleaved onto the lane from a random rotation phase. The lane clock runs
+at a random offset within 100 ppm of nominal and a random phase against the
+core clock. For every block sent the testbench records the lane word and bit
+of its first header bit, taking the word number from ``lane_gray`` after the
+capturing edge, and it checks every delivered block for content, slot
+mapping, order and exact tag. A reference lock model follows the rules of
+section 4.1.3 on the delivered stream and predicts each loss of lock and the
+header error counts. After a loss it repeats the block search on the PCS
+lane's own bits and predicts the first block passed after relock. The
+sequence covers initial lock, single header errors, bursts that drop lock,
+changes of every setting, ``lane_valid`` low, a long and a short lane reset
+and two core resets in mid-traffic, the first core cycle after each reset
+and a wrap of the cycle counter. The seed is chosen with ``+seed=N``.
+
+4.2 Marker lock
+---------------
+
+Each physical lane has one ``mtsu_marker_lock`` engine in the core clock. It
+takes at most one block per cycle and keeps the state of all five slots in
+registers, so blocks of any slot may follow each other in any order. Every
+block leaves ``out_blk`` exactly four cycles after it entered, in order, with
+the ``marker`` flag added. The pipeline stages are listed in the following
+table.
+
+===== ====================================================================
+Stage Work
+===== ====================================================================
+1     Input register
+2     Compare M0 to M2 with all 20 table entries, and M4 to M6 with their
+      complement
+3     Encode the matching entry (the lowest one if several match), and test
+      it against ``port_held``
+4     Slot state update, ``out_blk``, ``marker_seen`` and ``mismatch``
+===== ====================================================================
+
+A slot holds a lock flag, its lane number, a candidate lane, a count of
+blocks since its last marker, a flag that marks the next block as the
+expected marker position, and a count of consecutive mismatches. A block is
+a marker by content when it is a control block whose M0 to M2 equal a table
+entry and whose M4 to M6 are their complement. The BIP bytes are not
+checked. The lock rules are given in the following table, where the interval
+is ``marker_cfg.interval`` and a block at the expected position is the
+interval-th block after the previous marker of that slot.
+
+============================================== =================================================
+Event                                          Action
+============================================== =================================================
+Unlocked slot, marker by content               Candidate for that lane, count restarts
+Candidate lane again at the expected position  Lock on that lane
+Marker by content with ``round_open`` high     Lock at once (fast relock) if the lane is not
+                                               in ``port_held``
+Expected position without the candidate lane   Candidate dropped
+Locked slot, own marker at expected position   ``marker`` set, ``marker_seen`` pulses, count
+                                               restarts
+Locked slot, other control or invalid header   ``marker`` set, ``marker_seen`` and
+                                               ``mismatch[s]`` pulse, mismatch count advances
+Fourth consecutive mismatch                    Lock dropped at that block
+Locked slot, data block at expected position   Slip, lock dropped at that block, ``marker``
+                                               clear
+Locked slot, own marker anywhere else          Slip, lock dropped at that block, ``marker`` set,
+                                               candidate for that lane, count restarts
+``blk_lock[s]`` low                            Slot cleared at the next edge
+``marker_cfg.interval`` changes                Every slot cleared at the next edge
+============================================== =================================================
+
+A locked slot marks the block at its expected position unless it is a data
+block, so a line error in one marker costs one mismatch and no frame. A bit
+error in the sync header of a marker gives an invalid header (00 or 11),
+which is a mismatch as well. A data block at that position, or the slot's
+own marker elsewhere, shows that the PCS lane has moved by whole blocks with
+block lock held. The slot then leaves marker lock at that block, and neither
+``mismatch`` nor ``marker_seen`` pulses. The deskew unit faults the port on
+the lock drop, whereas a counted mismatch would let misaligned frames through
+for up to four marker intervals. A slot that slipped earlier keeps its marker
+as a candidate and does not relock on it even with ``round_open`` high, so
+the lock drop is always seen. A slot that slipped later relocks on its
+displaced marker by the usual rules.
+
+An unlocked slot marks a block by content. ``map`` and ``held`` come from the
+slot registers and change at the same edge as the ``out_blk`` of the block
+that caused the change. ``held`` is the OR of the one-hot lane numbers of the
+locked slots. A change of the interval register clears every lock because
+the expected positions were counted against the old value.
+
+``mtsu_marker_round`` raises ``round_open`` at the edge after the first
+``marker_seen`` of any engine of the port while it is low, and holds it for
+(``CFG.deskew_depth`` + 3) x 8 core cycles. Further ``marker_seen`` pulses
+inside the window do not extend it. Fast relock therefore needs a locked
+lane whose marker of the same round arrived earlier, so after a reset the
+first lock of every slot takes two markers, and a lane that returns from a
+fault locks on its first marker unless its markers lead every other lane of
+the port.
+
+4.3 Deskew buffers
+------------------
+
+``mtsu_deskew`` takes the four block streams of a port from marker lock,
+stores every block in the ring of its PCS lane, aligns the 20 rings on one
+marker round and reads them back a round at a time as five words in lane
+order. It is split into ``mtsu_deskew_ring`` (pointers and occupancy of one
+bank, four instances), ``mtsu_deskew_align`` (round window, alignment and
+port faults) and ``mtsu_deskew_reader`` (read sequencer, round register,
+word output and skew).
+
+4.3.1 Storage
+~~~~~~~~~~~~~
+
+Each physical lane has its own ``mtsu_ram_1r1w`` bank, written only by that
+lane and at most once per core cycle, so writes never compete. A bank holds
+five rings, one per slot, of D + 8 entries each, where D is
+``CFG.deskew_depth``. Ring s occupies addresses s(D + 8) to s(D + 8) + D + 7,
+and its pointers wrap by comparison with the last address of the ring. The
+following table gives the bank sizes of the tested builds.
+
+===== =========== ============== =============
+D     Ring        Bank entries   Bank bits
+===== =========== ============== =============
+16    24          120            11,880
+64    72          360            35,640
+128   136         680            67,320
+===== =========== ============== =============
+
+An entry is 99 bits wide and is laid out as in the following table, from
+bit 0 upward.
+
+=========== ======== ============================================
+Bits        Field    Content
+=========== ======== ============================================
+65:0        blk      Block, sync header in bits 1:0
+87:66       tag      Tag of the block
+88          marker   Marker flag from marker lock
+96:89       par[7:0] Even parity of payload byte n in par[n]
+97          par[8]   Even parity of the sync header and marker flag
+98          par[9]   Even parity of the tag
+=========== ======== ============================================
+
+Parity is checked on every read. A failed check sets ``perr`` on the block
+and pulses the ``perr`` output for one cycle. The block is delivered as read.
+
+4.3.2 Write side
+~~~~~~~~~~~~~~~~
+
+Input blocks are registered once and written in the following cycle. Every
+valid block is written, whether or not the port is aligned, and a block with
+a slot number of 5 or more is dropped. Each ring keeps the address of its
+latest marker and its age, the number of entries written since that marker
+with the marker included. The age saturates at 255, which is also its value
+before the first marker.
+
+4.3.3 Alignment
+~~~~~~~~~~~~~~~
+
+Markers of one round are recognized by a window. The first marker written
+to any ring while no window is open opens one, and it closes (D + 3) x 8 core
+cycles later, which is the window of ``mtsu_marker_round``. The window is
+complete once every one of the 20 rings has written a marker in it. Because
+the marker interval exceeds 2D + 8 blocks, no ring can write two markers
+in one window.
+
+The port aligns on a complete window when the port is enabled and not
+aligned, and the slot-to-lane map holds 20 locked slots with distinct lane
+numbers 0 to 19. The map may become valid after the last marker, as long as
+the window is still open, so the round in which the last lane gains lock is
+used. Alignment then sets each read pointer to its ring's latest marker and
+each occupancy to that ring's age, and raises ``aligned`` two cycles after
+the decision. When any ring's age exceeds D + 3 at the decision, the port
+faults instead.
+
+A window that closes incomplete raises a port fault when the map was valid
+for the whole window and at least one window has closed since reset or
+enable. The first window after reset or enable may have started before the
+port could see the round, so it never faults. A window opened while aligned,
+or in which a decision or fault was made, makes no further decision.
+
+4.3.4 Reader
+~~~~~~~~~~~~
+
+While aligned, the reader takes a round when every ring holds at least one
+entry and the round register it will fill is free. Taking a round lowers
+every occupancy by one and records the occupancies before the decrement as
+the depths of the round. The reader then reads slot s of every bank in its
+cycle s, and one cycle later places the four blocks by lane number into one
+half of a double-buffered round register. A round takes five read cycles, so
+a round can be taken every five cycles against one arriving every 7.36.
+
+The round whose last word is being loaded into the output register frees
+its half in that same cycle, because the first placement of the next round
+comes one cycle after its first read. With ``out_ready`` high and the reader
+idle, word 0 of a round is valid 9 cycles after the last block of that round
+is presented at ``in_valid``.
+
+The round register issues the round as five words in lane order through an
+output register, and holds a word while ``out_ready`` is low. The round's
+marker flags are combined as they are placed. When all 20 are set the round
+is a marker round and ``marker`` is set on all five words. When they
+disagree the round is discarded and the port faults. Marker lock marks a
+locked slot's marker by its position, so a marker whose content was hit by a
+line error still carries its flag, is delivered as read, and causes no fault.
+
+4.3.5 Outputs
+~~~~~~~~~~~~~
+
+The following table lists the fields of each output block.
+
+=========== ===========================================================
+Field       Value
+=========== ===========================================================
+blk, tag    Block and tag as written
+phys        Bank (physical lane) that carried the block
+depth       Occupancy of the ring when the round was taken, block included
+perr        Parity check failed on read
+=========== ===========================================================
+
+After each marker round ``skew[k]`` is set to the depth of PCS lane k in that
+round less the smallest depth of the round. It changes within five cycles of
+the round's placement and holds until the next marker round.
+
+4.3.6 Port faults
+~~~~~~~~~~~~~~~~~
+
+A port fault pulses ``fault`` for one cycle, drops ``aligned`` in the same
+cycle and discards every round in the reader, including a word held at the
+output. ``out_valid`` is low from that cycle on. Alignment restarts on the
+next round that qualifies. The following table lists the causes.
+
+================================= =========================================
+Cause                             Condition
+================================= =========================================
+Ring too deep                     An occupancy exceeds D + 3 while aligned
+Marker flags disagree             A round holds markers and other blocks
+Lock lost or lane moved           A slot loses marker lock, or its lane
+                                  number changes, while aligned
+Skew out of range at alignment    A complete window with an age above D + 3
+Incomplete round                  As described in section 4.3.3
+================================= =========================================
+
+Skew at the PMA of up to D blocks never faults. The front end adds up to
+about 1.7 blocks of spread, and the reader may hold a round for up to five
+cycles, so the occupancy of the earliest ring stays within D + 3. A ring can
+gain at most one entry per cycle and the fault takes two cycles to act, so
+no ring overflows its D + 8 entries before the fault.
+
+4.3.7 Enable and reset
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``enable`` low the port does not align, and an aligned port drops
+``aligned`` without a fault. Blocks are still written, so the rings keep
+their latest markers. The core reset clears all control state, including
+the ring pointers, ages and the window. ``out_valid``, ``aligned`` and
+``fault`` are low in reset and in the first cycle after it.
+
+4.3.8 Ports
+~~~~~~~~~~~
+
+The ports of ``mtsu_deskew`` are listed in the following table.
+
+=========== ====== ================ ========================================
+Port        Dir    Type             Description
+=========== ====== ================ ========================================
+clk         in     logic            Core clock
+rst_n       in     logic            Core reset, active low
+enable      in     logic            Port enable
+in_valid    in     logic [3:0]      Block valid per physical lane
+in_blk      in     ml_blk_t [3:0]   Block, slot, tag and marker flag
+map         in     ml_map_t [3:0]   Marker lock and lane number per slot
+out_valid   out    logic            Word valid
+out_ready   in     logic            Word accepted
+out_word    out    dsk_word_t       Four blocks of a round in lane order
+aligned     out    logic            Reader aligned
+fault       out    logic            Port fault, one-cycle pulse
+perr        out    logic            Parity error on a read, one-cycle pulse
+skew        out    [19:0][7:0]      Depth of each lane less the smallest,
+                                    last marker round
+=========== ====== ================ ========================================
+
+4.4 Descrambler and decoder
+---------------------------
+
+``mtsu_pcs_decode`` accepts one ``dsk_word_t`` per cycle into a two-word
+FIFO, which keeps ``in_ready`` a register output. The word at the head of
+the FIFO is descrambled and its blocks are classified in the same cycle as
+it moves into the decode stage. The decode stage tracks the open frame and
+fills the output registers. A word accepted at edge n leaves at edge n + 2
+when the FIFO is empty. ``in_ready`` is low during reset and in the first
+cycle after it, and falls only when the FIFO holds two words, which happens
+only after a word was split.
+
+The descrambler is ``mtsu_descrambler``. It keeps the last 58 payload bits
+of the aggregate stream and computes out[j] = in[j] ^ in[j - 39] ^ in[j - 58]
+over the 256 payload bits of a word in wire order (bit 0 of block 0 first).
+Marker words do not advance it. Reset and abort clear its history, so block
+0 of the first non-marker word after either is ignored. It opens and closes
+nothing and is not counted as an error.
+
+Blocks are classified as given in the following table.
+
+================================== ========== ================================= =====================
+Block                              Class      Inside a frame                    Outside a frame
+================================== ========== ================================= =====================
+Header 10                          data       ``dv`` set, eight bytes           ``blk_err``
+Header 00 or 11                    error      Frame ends, ``eof_err``           ``blk_err``
+0x1E, every code 0x00 or 0x06      idle       Frame ends, ``eof_err``           none
+0x1E, any other code               error      Frame ends, ``eof_err``           ``blk_err``
+0x4B                               idle       Frame ends, ``eof_err``           none
+0x78                               start      Frame ends, ``eof_err``, new      New frame opens
+                                              frame opens
+0x87 to 0xFF terminate types       terminate  Frame ends with 0 to 7 bytes      ``blk_err``
+Any other type                     error      Frame ends, ``eof_err``           ``blk_err``
+================================== ========== ================================= =====================
+
+The preamble and SFD in the start block and the control characters that
+follow the data in a terminate block are not checked.
+
+A word leaves as one output word when it holds at most one end and one
+start and the end comes first. Otherwise the decode stage splits it into
+parts, one per cycle, and holds the FIFO for each extra cycle. A part that
+begins at block p ends just before the first block after p that ends a
+frame opened by a start inside the same part. Four blocks need at most four
+parts (four starts in a row), and ordinary traffic of at least 64-byte
+frames never needs a split. Every part is an output word with the same
+``data``, and ``dv``, ``eof`` and ``sof`` refer only to its own blocks.
+
+The output word holds the fields given in the following table.
+
+=============== =======================================================================
+Field           Content
+=============== =======================================================================
+``data[i]``     Descrambled payload of block i. For a terminate block the payload is
+                shifted down one byte, so frame byte 0 of that block is bits 7:0 and
+                bits 63:56 are zero
+``dv[i]``       Block i is a data block of the frame open at that block
+``eof``         The open frame ends at block ``eof_blk``, with ``eof_bytes`` bytes in
+                ``data[eof_blk]`` and ``dv[eof_blk]`` low
+``eof_err``     The frame ended by anything other than a terminate block
+``eof_perr``    A block of the frame had ``perr``, from its start block up to and
+                including the block that ended it
+``eof_cancel``  The frame ended before its first data byte, whatever ``eof_err`` is
+``sof``         Frame ``sof_num`` opens at start block ``sof_blk``
+=============== =======================================================================
+
+A start inside a frame is both the end block of the old frame and the start
+block of the new one, so its ``perr`` counts for both. Each ``sof`` comes
+with ``start_valid`` in the same cycle. The start record gives the start
+number, the PCS lane 4 x ``word`` + ``sof_blk``, and the ``phys``, ``tag``
+and ``depth`` of the start block. Its ``fault`` is that block's ``perr``.
+Start numbers are 16 bits, begin at 0 after reset and wrap. ``cancel``
+pulses with every ``eof_cancel``. ``blk_err`` pulses once for each output
+word that has one or more of the stray blocks in the table, so it counts
+words rather than blocks.
+
+A marker word goes to ``mrk`` under ``mrk_valid`` with its word index and
+the ``perr``, ``phys``, ``depth`` and ``tag`` of each block, and produces no
+output word. It never touches the open frame.
+
+A ``fault`` pulse or a falling ``aligned`` aborts the stream. The FIFO and
+the decode stage are flushed, so accepted words that have not been decoded
+are discarded. If a frame is open it ends with an output word that carries
+only an ``eof`` at block 0 with no bytes, ``eof_err`` set, ``eof_cancel``
+when no data byte had been delivered, and ``eof_perr`` as collected so far.
+Start numbers continue across an abort.
+
+4.5 Lane-time tracker
+---------------------
+
+``mtsu_lane_tracker`` estimates, for one physical lane, the time base at the
+lane edge that set the last sampled lane cycle count, and the lane period. One
+instance serves each physical lane.
+
+The following table lists the ports.
+
+============= ========= ======================================================
+Port          Direction Meaning
+============= ========= ======================================================
+``trk_cfg``   in        Loop gains, residual threshold and settling count
+``tb``        in        Time base from the time-of-day bus
+``rate``      in        Applied rate word (ns per core cycle, 40 fraction bits)
+``lane_gray`` in        Gray lane cycle count from the lane domain
+``trk``       out       Estimate (``t_last``, ``c_last``, ``ui``) and status
+``reacq``     out       One-cycle pulse when acquisition restarts
+``gray_jump`` out       One-cycle pulse when a sample moved by more than one step
+============= ========= ======================================================
+
+Sampling
+~~~~~~~~
+
+The Gray count passes a two-stage ``mtsu_sync`` and is converted to binary.
+The value that leaves the synchronizer in the cycle after core edge k + 1 was
+sampled at edge k, and ``tb`` is registered once so that each count is paired
+with E(k), the time base of its own sampling edge. Each sample is classified
+by its step from the previous sample: 0 (same), +1 (advance) or anything else
+(jump). A sampled count c means that lane edge c came before edge k and lane
+edge c + 1 did not.
+
+Loop
+~~~~
+
+The loop state is the phase φ = T − E(k), where T is the estimated time of the
+lane edge that set the sampled count. φ is a signed value in ns with 18
+fraction bits (24 bits, range ±32 ns), so every loop add is one 24-bit stage.
+At each sample the loop computes
+
+* φ ← φ − (E(k) − E(k−1)) + P (advance) or φ − (E(k) − E(k−1)) (same),
+* e = −φ − P/2, the sample time less the mid-point of the predicted cycle,
+* φ ← φ + e · 2^−kp_shift, applied four samples later,
+* F ← F + e · 2^−ki_shift, with e read as core cycles.
+
+F is the frequency state in core cycles per lane cycle with 40 fraction bits
+and resets to 575 / 402.83203125. The period is P = F × ``rate``, computed
+from F with 23 fraction bits and the rate with 31 fraction bits. Products
+of single bytes are formed first and joined into bytes of F times halves of
+the rate, which are paired into four partial products and summed in 16-bit
+digits, six cycles from F to P. The rate word is registered on entry and
+reaches P seven cycles after it changes on ``rate``. A change of the rate
+word therefore rescales P without disturbing the fit. Because e is read
+as cycles, the integral gain is scaled by 1 / ``rate`` (about 0.575).
+
+The time base difference is taken from the low 24 bits of ``tb``, so the fit
+follows the published time base exactly, including its truncation to 16
+fraction bits.
+
+Outputs
+~~~~~~~
+
+``trk`` is registered and describes one sample. ``t_last`` is E(k) + φ,
+formed in three 24-bit segments with registered carries. ``c_last`` is the
+sample's count, and ``ui`` is the period used for that sample divided by 64,
+that is P with 34 fraction bits. The estimate for the sample taken at core
+edge k is visible in the cycle after edge k + 8. ``t_last`` and ``c_last``
+are only meaningful while ``acquired`` is high.
+
+Acquisition and status
+~~~~~~~~~~~~~~~~~~~~~~
+
+The following table gives the tracker states.
+
+======== =====================================================================
+State    Behavior
+======== =====================================================================
+IDLE     After reset, until the synchronizer holds a sample
+ACQ      Loop running, fewer than ``settle`` cycles since the restart
+LOCK     Loop running, ``settle`` cycles reached
+HOLD     Count unchanged for four samples, loop held
+======== =====================================================================
+
+A restart sets φ to −P/2 on the restarting sample, reloads the nominal F,
+clears the residual filter and discards corrections still in the pipeline.
+Its causes are listed below.
+
+=========================== ============================= ==========
+Cause                       Pulses                        Next state
+=========================== ============================= ==========
+First sample after reset    none                          ACQ
+Gray jump in ACQ or LOCK    ``gray_jump`` and ``reacq``   ACQ
+\|e\| of 8 ns or more       ``reacq``                     ACQ
+Count moves in HOLD         ``reacq``, and ``gray_jump``  ACQ
+                            if the move is a jump
+=========================== ============================= ==========
+
+A jump is any step other than 0 or +1, including a step back. A count that
+does not change for four consecutive samples (two is the most a running lane
+can give) moves the tracker to HOLD, which covers a lane held in reset and a
+recovered clock that stops. The loop is held there and restarts when the
+count moves again, so a lane that resumes with legal steps never continues a
+wound-up fit. ``gray_jump`` and ``reacq`` are visible in the cycle after core
+edge k + 4 for a sample taken at edge k.
+
+``acquired`` is high exactly in state LOCK. ``degraded`` is high whenever
+``acquired`` is low, and in LOCK when the filtered error exceeds
+``resid_thresh``. The filter is a running mean of e with a time constant of
+1,024 cycles, so it measures the bias of the fit rather than the spread of the
+single-sample error, which is uniform over one lane period. Both flags change
+with the estimate they describe. After a restart ``acquired`` stays low for
+``settle`` + 1 cycles, which is far longer than the 2 µs a block can spend
+between the PMA and the stamp calculator, so a restart between a frame's
+start and its stamp always leaves that stamp invalid.
+
+Defaults
+~~~~~~~~
+
+The reset values in ``TRK_CFG_DEFAULT`` are given below.
+
+================ ======== ====================================================
+Field            Default  Meaning
+================ ======== ====================================================
+``kp_shift``     9        Proportional gain 2^−9
+``ki_shift``     20       Integral gain 2^−20 (cycles per ns)
+``resid_thresh`` 6554     0.1 ns, ns with 16 fraction bits
+``settle``       16384    Cycles from restart to ``acquired`` (28.5 µs)
+================ ======== ====================================================
+
+With these gains the loop averages over many walks of the sampling phase
+through the lane cycle (575 / 402.83 lies close to 10 / 7, so the walk
+repeats about every 1,700 cycles), and its error is within the limits below
+as soon as ``acquired`` rises, for any phase and any lane offset up to
+±100 ppm.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The unit testbench drives a lane clock with random phase and offset against
+the 575 MHz core clock and takes the true time base of each lane edge by
+interpolating its own time-base model. The following table gives the tracker
+error after settling, with 40,000 samples per case from one Verilator run
+each. Every case passes in both simulators.
+
+================================ ============ ============ ===================
+Case                             Phase rms    Phase max    Period error max
+================================ ============ ============ ===================
+Offset −86 ppm                   3.9 ps       10.9 ps      14.3 fs
+Offset +100 ppm                  3.4 ps       10.0 ps      12.4 fs
+Offset −100 ppm                  5.4 ps       15.6 ps      19.1 fs
+Rate word +50 ppm in mid-run     3.9 ps       11.0 ps      14.3 fs
+================================ ============ ============ ===================
+
+The testbench limits are 20 ps rms, 80 ps peak and 20 fs period error. The
+period error is not checked for 16 cycles after a rate change, while the new
+rate passes the multiply. The testbench also checks the recovery from a Gray
+jump, a 100 µs stopped clock (no jump), a 100 µs lane reset and a core reset
+in mid-run, each followed by a new fit within the same limits.
+
+4.6 Stamp calculator
+--------------------
+
+``mtsu_stamp`` turns the tag of every start record into a time-of-day stamp.
+It maps lane tags onto the time base with the tracker state of the lane that
+carried them, removes the deskew offset of the start's PCS lane measured from
+the last marker round, places the start at its position in the aggregate
+stream, subtracts the port latency and asymmetry and converts the result to
+time of day. One instance serves each port. It is split into
+``mtsu_stamp_map`` (mapping multiply), ``mtsu_stamp_offsets`` (marker rounds
+and the offset set), ``mtsu_stamp_convert`` (latency, asymmetry and time of
+day) and ``mtsu_stamp_add`` (two-stage adder in 24-bit segments).
+
+The following table lists the ports.
+
+================= ========= =====================================================
+Port              Direction Meaning
+================= ========= =====================================================
+``port_cfg``      in        ``latency`` and ``asym``, signed tb units
+``tod``           in        Time-of-day triple and epoch
+``trk[3:0]``      in        Tracker estimate and status of each physical lane
+``trk_reacq``     in        Acquisition restart pulse of each tracker
+``aligned``       in        Deskew alignment
+``fault``         in        Port fault pulse
+``start_valid``   in        Start record qualifier
+``start``         in        Start record (``start_rec_t``)
+``mrk_valid``     in        Marker word qualifier
+``mrk``           in        One of the five words of a marker round
+``stamp_valid``   out       Stamp qualifier
+``stamp``         out       Stamp (``stamp_t``)
+``zstep_req``     out       Request for a zero-size step of the time of day
+``offsets_valid`` out       A complete offset set that is not invalid is held
+``offset[19:0]``  out       Offset of each PCS lane in tb units, zero when cleared
+``stamp_invalid`` out       Pulse with every stamp whose status is invalid
+================= ========= =====================================================
+
+4.6.1 Stamp definition
+~~~~~~~~~~~~~~~~~~~~~~
+
+All values below are integers in tb units (ns with 16 fraction bits) unless
+stated. A tag (c, j) on physical lane p is mapped with that lane's tracker
+state (``t_last``, ``c_last``, ``ui``) as
+
+* n = (64 (``c_last`` − c) − j) mod 2^22, read as a signed 22-bit number,
+* M = ``t_last`` − sign(n) ⌊\|n\| × ``ui`` / 2^24⌋ (mod 2^64).
+
+M is the time of bit j of lane word c. A tag newer than ``c_last`` gives a
+negative n and is extrapolated.
+
+For a marker round with mapped marker times M_0 to M_19 (indexed by PCS lane),
+the offset of lane k is O_k = M_k − min(M_0 .. M_19), formed from differences
+taken modulo 2^32. The earliest marker belongs to the fastest physical lane,
+so the offsets do not depend on which physical lane carries which PCS lane.
+
+For a start on PCS lane k with mapped time M, the stamp in the time base is
+
+  S = M − O_k + k × ``AGG_BLOCK_TB`` − ``latency`` − ``asym``.
+
+S equals W(r) + k × 640 ps − ``latency`` − ``asym``, where W(r) is the
+earliest time at which the first bit of any lane's block of the start's round
+crossed the PMA.
+
+With the triple (E, sec, ns, frac, epoch) named in section 4.6.4, the age is
+A = E − S (mod 2^64, read signed) and R = ns × 2^16 + frac − A. The stamp is
+
+* sec − 1 and R + 10^9 × 2^16 when R < 0,
+* sec + 1 and R − 10^9 × 2^16 when R ≥ 10^9 × 2^16,
+* sec and R otherwise,
+
+with ``ns`` = R / 2^16, ``frac`` = R mod 2^16 and the epoch of the triple.
+An age outside [−2^45, 2^45) (about ±0.54 s) makes the stamp invalid.
+The stamp number is the start record's number.
+
+4.6.2 Mapping
+~~~~~~~~~~~~~
+
+A start record is registered on arrival and enters the mapping pipeline in
+the next cycle, where the tracker of its physical lane is sampled. Starts
+always enter at once. Marker words are registered and queued (eight words),
+and their tags enter one per cycle in PCS lane order in every cycle without a
+start. The pipeline has eight stages: tracker sample, count n, magnitude,
+twelve partial products of 11 by 6 bits, two carry-save stages and the
+two-stage final add. The product is truncated to tb units.
+
+4.6.3 Offset sets
+~~~~~~~~~~~~~~~~~
+
+A round is the sequence of tags of lanes 0 to 19 from words 0 to 4 in order.
+Each mapped marker time is taken relative to lane 0 of its round, the running
+minimum and the deepest marker depth are kept, and the status of the round
+is the worst status of its tags. A tag is invalid when its tracker was not
+acquired or its marker block had a parity error, and degraded when its
+tracker was degraded. When lane 19 completes the round, each lane's offset
+and coarse check are computed one lane per cycle, and the whole set then
+replaces the one in force. A round that is broken (a word missing or out of
+order) gives no set. While a round's last lane is in progress, further marker
+words wait in the queue.
+
+The coarse check of lane k passes when
+
+  \|O_k − (d_max − d_k) × ``ROUND_TB``\| ≤ 4 × ``ROUND_TB`` (51.2 ns),
+
+where d_k is the depth carried by lane k's marker and d_max the deepest of
+the round. The depths and the offsets differ by the front end's latency
+spread of about 1.7 blocks and one block of quantization, so legal skew
+stays inside the tolerance. A start passes its depth check when its depth is
+within 4 blocks of its lane's marker depth.
+
+A clear event empties the set, discards the round in progress with its
+queued marker words and tags in flight, and lasts until a complete new round
+has been mapped. The clear events are a ``fault`` pulse, a change of
+``aligned`` from the previous cycle and any ``trk_reacq`` pulse. After reset
+``aligned`` is taken as low, so a high ``aligned`` in the first cycle counts
+as a change. A marker word that arrives in the cycle of a clear belongs to
+the next round.
+
+4.6.4 Timing
+~~~~~~~~~~~~
+
+The following table gives the cycles, relative to a start record received in
+cycle s, at which each input is used.
+
+=================================================== ================
+Event                                               Cycle
+=================================================== ================
+Tracker state sampled                               s + 1
+Offset set read                                     s + 9
+Time-of-day triple used for the conversion          s + 10
+Stamp valid                                         s + 17
+Clear events that make the stamp invalid            s to s + 16
+=================================================== ================
+
+Stamps therefore leave in start order, one per start record. A new offset set
+is used by every start record received at least 64 cycles after the last
+marker word of its round, plus one cycle for each start record received in
+between, and by no start record received before that word.
+
+4.6.5 Latency and asymmetry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The applied ``latency`` and ``asym`` reset to zero. When ``port_cfg`` holds
+values that differ from the last requested ones, ``zstep_req`` pulses in the
+next cycle and the values become pending. They apply to every stamp converted
+with a triple whose epoch first appeared on ``tod`` in or after the cycle in
+which the new values were first present. Every stamp that uses new values is
+therefore in a new epoch, and stamps within one epoch never decrease. No
+drain of the pipeline is needed.
+
+4.6.6 Status
+~~~~~~~~~~~~
+
+The following table gives the stamp status, checked from the top.
+
+========== ==============================================================
+Status     Condition
+========== ==============================================================
+invalid    Tracker not acquired, no set held, set invalid, coarse check
+           of the lane failed, depth check failed, ``start.fault``, age out
+           of range, or a clear event while the start was in flight
+degraded   Tracker degraded or set degraded
+valid      Otherwise
+========== ==============================================================
+
+4.6.7 Implementation results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following table gives synthesis results for ASAP7 at the slow corner and
+a 1.739 ns clock, with ideal clocks.
+
+========================= ===============
+Quantity                  Value
+========================= ===============
+Cells                     20,272
+Area                      3,600 µm²
+Worst setup slack         +34 ps
+Worst hold slack (fast)   +22 ps
+========================= ===============
+
+4.6.8 Unit test
+~~~~~~~~~~~~~~~
+
+``dv/unit/tb_stamp.sv`` drives four lane clocks at +87 ppm with known phases,
+an exact tracker model, 20 PCS lanes with random skew up to 64 blocks and a
+time-of-day model with steps. It computes every expected stamp in real
+arithmetic from section 4.6.1 and compares it within 131 tb units (2 ps).
+It covers a start in the first cycle after each reset, a core reset in
+mid-traffic, latency and asymmetry changes under heavy traffic, time steps
+between start and conversion, a seconds rollover with borrow and, with a
+negative latency, with carry, a degraded and an unacquired tracker, every
+clear event, a marker parity error, a failed coarse check, a failed depth
+check, a start fault, a negative count, an age out of range, two marker
+rounds in a row and a second lane assignment. The largest error seen was
+3 tb units (46 fs), over every seed run in both simulators and in runs from a
+random initial state.
+
+4.7 Frame output
+----------------
+
+``mtsu_frame_out`` stores each frame from the decoder in a frame buffer,
+pairs it with its stamp and sends it on the port's 256-bit AXI4-Stream. It has
+three parts. The writer (``mtsu_frame_writer``) realigns frame bytes to beat
+boundaries and writes them to the frame buffer. The committer
+(``mtsu_frame_commit``) pairs end records with stamps by start number and
+writes descriptors. The reader (``mtsu_frame_reader``) fetches descriptors and
+frame beats and drives the stream at up to one beat per cycle.
+
+4.7.1 Ports
+~~~~~~~~~~~
+
+The following table lists the ports. Event outputs pulse for one cycle.
+
+============= ====== ================ ==============================================
+Port          Dir    Type             Meaning
+============= ====== ================ ==============================================
+clk           in     logic            Core clock
+rst_n         in     logic            Core reset, active low
+max_len       in     [LEN_W-1:0]      Length limit in bytes, sampled at each start
+in_valid      in     logic            Decoder word valid, no backpressure
+in            in     dec_word_t       Decoder word (section 3.4)
+stamp_valid   in     logic            Stamp valid, no backpressure
+stamp         in     stamp_t          Stamp with its start number (section 3.6)
+axis_req      out    axis_req_t       tdata, tkeep, tlast, tuser and tvalid
+axis_rsp      in     axis_rsp_t       tready
+frame         out    logic            A frame was committed to the descriptor queue
+frame_err     out    logic            The committed frame carries err
+drop          out    logic            A frame was dropped
+trunc         out    logic            The committed frame was truncated
+resync        out    logic            A stamp number ran ahead of its frame
+perr          out    logic            A beat read from the buffer failed parity
+============= ====== ================ ==============================================
+
+4.7.2 Writer
+~~~~~~~~~~~~
+
+The first byte of every frame is placed at byte 0 of its first beat. A frame's
+data begin at the block after ``sof_blk``, which may be in the next word. Each
+word adds up to four 8-byte lanes to the open frame (its data blocks and the
+bytes of its terminate block), and a word that ends one frame and starts the
+next also hands up to three lanes to the new frame. The writer packs these
+lanes behind the lanes already held and emits a beat whenever four lanes are
+full, and the partial last beat at the frame's end. Beats beyond the last byte
+are don't-care and are masked by ``tkeep``.
+
+A word can complete two beats at a frame's end, but the frame buffer takes one
+write per cycle, so beats pass through a write queue of four entries. The end
+of every frame also takes one queue entry, either with its last beat or on its
+own. The end record of a published frame is written when that entry leaves
+the queue, so a descriptor never points at a beat that is still in the queue.
+
+The frame buffer is a ring of ``CFG.frame_words`` words of 256 data bits and
+8 even-parity bits, one for each 32-bit lane. The writer allocates a word when
+a beat enters the queue. The reader releases a word when it issues the read
+of that word.
+
+4.7.3 Drops, truncation and cancels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame is dropped whole when one of the following occurs:
+
+* a beat of the frame does not fit in the frame buffer,
+* the write queue cannot take the beats of a word and still hold one entry
+  for the frame's end,
+* at the frame's end, ``CFG.desc_depth`` descriptors are already reserved.
+
+A descriptor is reserved at a frame's end and released when the reader
+fetches it. On a drop the allocation pointer returns to the frame's first
+word, the rest of the frame is discarded up to its end, ``drop`` pulses once
+and the frame's stamp is discarded. A frame longer than the frame buffer is
+always dropped.
+
+A frame longer than its limit is truncated to exactly that many bytes and
+carries err and trunc. The rest of it is discarded up to its end. The limit
+is ``max_len`` taken at the frame's start, and a value below 64 is taken as
+64. A frame that ends with ``eof_cancel`` is discarded without a drop count,
+because the decoder counts cancels, and its stamp is discarded. A frame that
+ends with no data bytes is treated in the same way.
+
+4.7.4 Committer
+~~~~~~~~~~~~~~~
+
+Stamps wait in a 16-entry FIFO. Every frame resolves in start order, either
+as an end record in the end record queue or as a discard. The committer
+compares the stamp at the head of the FIFO with the oldest end record that has
+no stamp yet:
+
+* equal numbers commit the frame with that stamp,
+* a stamp older than the record, or older than every unresolved frame when no
+  record waits, belongs to a discarded frame and is dropped,
+* a stamp ahead of the record pulses ``resync`` and commits the frame with
+  zero time fields and status invalid, and the stamp stays for the next frame.
+
+A stamp ahead of its frame cannot occur with a correct decoder and stamp
+calculator, and an assertion flags it. Stamps may arrive before or after the
+frame's end. The end record queue and the descriptor queue each hold
+``CFG.desc_depth`` entries and share one index, so the committer never
+stalls.
+
+End records are read ahead into a 4-entry fetch FIFO at up to one per cycle,
+and the committed descriptor is registered before it is written. No RAM
+output reaches a RAM input in the same cycle, and the committer resolves up
+to one frame per cycle. While no record waits in the fetch FIFO, a stamp is
+compared with the resolved number only after every written end record has
+been fetched, because that number already counts the records in flight. The
+commit pointer seen by the reader moves with the descriptor write, so a
+descriptor can be fetched at the earliest in the fifth cycle after its end
+record is written.
+
+4.7.5 Reader and TUSER
+~~~~~~~~~~~~~~~~~~~~~~
+
+The reader prefetches up to four descriptors and keeps up to four beats in an
+output FIFO, counting reads in flight, so the one-cycle RAM latency costs no
+throughput. ``tvalid`` and the beat stay unchanged until ``tready`` is high.
+``tkeep`` has all 32 bits set except on a partial last beat, where it has the
+low ``len mod 32`` bits set. The following table gives the TUSER fields.
+
+========== ====== ============================================================
+Field      Beat   Value
+========== ====== ============================================================
+sec        first  Stamp seconds
+ns         first  Stamp nanoseconds
+frac       first  Stamp fraction of a nanosecond
+epoch      first  Time-of-day epoch of the stamp
+status     first  Stamp status (invalid, degraded, valid)
+err        last   Decode error, decoder parity error, truncation or buffer parity
+trunc      last   Frame truncated at its limit
+rsvd       all    Zero
+========== ====== ============================================================
+
+Fields are zero on the beats where they are not listed, and a one-beat frame
+carries both sets. Every beat is checked against its parity as it is read. A
+failure pulses ``perr`` once for that beat and sets err on the frame's last
+beat. It does not pulse ``frame_err``, which is counted at commit.
+
+4.7.6 Storage
+~~~~~~~~~~~~~
+
+The following table lists the storage, with widths for the default build.
+
+================= ======================= ======= =================================
+Store             Depth                   Width   Kind
+================= ======================= ======= =================================
+Frame buffer      ``CFG.frame_words``     264     ``mtsu_ram_1r1w``
+End record queue  ``CFG.desc_depth``      50      ``mtsu_ram_1r1w``
+End record fetch  4                       50      ``mtsu_fifo``
+Descriptor queue  ``CFG.desc_depth``      146     ``mtsu_ram_1r1w``
+Write queue       4                       318     flops
+Stamp FIFO        16                      128     ``mtsu_fifo``
+Descriptor fetch  4                       146     ``mtsu_fifo``
+Output FIFO       4                       417     ``mtsu_fifo``
+================= ======================= ======= =================================
+
+4.7.7 Rates
+~~~~~~~~~~~
+
+A 64-byte frame takes two beats, so back-to-back 64-byte frames at line rate
+use 52 % of the output cycles and are all delivered with ``tready`` low one
+cycle in four. Frames of 65 and 66 bytes take three beats and need about
+76 % of the cycles at line rate, so under the same backpressure the buffer
+slowly fills and some of them are dropped and counted. Every delivered frame
+keeps its own stamp.
+
+4.7.8 Reset
+~~~~~~~~~~~
+
+``rst_n`` clears all pointers, counters and queues. ``tvalid`` is low while
+the reset is asserted, frames in flight are lost without a count, and a word
+in the first cycle after release is accepted. Start numbers are expected to
+restart from zero, as the decoder shares the reset.
+
+4.7.9 Verification
+~~~~~~~~~~~~~~~~~~
+
+The unit testbench drives decoder words and stamps directly and checks every
+byte, ``tkeep``, ``tlast``, TUSER and the event counts against its own model
+of the expected frames. Delivered frames are matched to expected frames by
+stamp, and the frames skipped over must equal the ``drop`` count. The
+following table lists the scenarios. Each runs in both simulators with the
+default build and with a 300-word buffer and 100-entry descriptor queue.
+
+=========================== =====================================================
+Scenario                    Checks
+=========================== =====================================================
+64-byte line rate           4,000 frames, ``tready`` low one cycle in four, no drop
+65-byte line rate           15,000 frames, same backpressure, drops counted
+Random length               1 to 2,000 bytes, cancels, decode and parity errors
+Truncation                  Limit 700, lengths around the limit
+Parity flips                Random bit flips in the buffer under traffic
+Directed parity             One data and one parity flip, exact ``perr`` count
+Overload                    Stalled output at full input rate
+Resync                      One stamp withheld, one ``resync``
+Reset in traffic            Reset mid-frame, a start in the first cycle after it
+=========================== =====================================================
+
+The unit alone has been synthesized at the slow corner. It meets the clock
+by the layout estimate of synthesis (+25 ps). Under ideal clocks with wire
+loads by fan-out, the stamp FIFO pop path misses by 2 ps. Layout has not been
+run.
+
+4.8 Time-of-day counter
+-----------------------
+
+``mtsu_tod`` holds the time base and the time of day, applies steps and
+drives the PPS output. One instance serves the block.
+
+The following table lists the ports.
+
+============== ========= =====================================================
+Port           Direction Meaning
+============== ========= =====================================================
+``tod_cfg``    in        Rate word, nominal rate, rate limit and PPS settings
+``step_valid`` in        One-cycle step request
+``step``       in        Step size (sign, seconds, nanoseconds below 10^9)
+``zstep_req``  in        One-cycle request for an epoch change alone
+``tod``        out       Time base, seconds, nanoseconds, fraction and epoch
+``rate``       out       Applied rate word
+``pps_out``    out       PPS output
+``pps_code``   out       Delay-line code for the current pulse
+============== ========= =====================================================
+
+Counting
+~~~~~~~~
+
+Every cycle the applied rate word is added to a 40-bit fraction shared by the
+time base and the time of day, since a step never changes the fraction. The
+integer part of each increment then goes to the time base E (48 integer
+bits) and to an unstepped time of day, which rolls over at 10^9 ns into its
+seconds. All adds are split into segments of at most 24 bits, each taking the
+carry of the one below a cycle later, and the segments are realigned before
+use. The rollover compares only the low 15 bits of the nanoseconds, gated by
+a flag that the high segment equals the top of the second. This flag may lag
+by two cycles because the low segment then needs thousands of cycles to reach
+the rollover point.
+
+The applied rate word is ``tod_cfg.rate`` clamped to ``tod_cfg.nominal`` ±
+``tod_cfg.rate_limit``. It is visible on ``rate`` five cycles after
+``tod_cfg`` changes. The nominal value less the limit must be positive.
+``rate`` leads the published bus by 28 cycles: the rate visible in cycle c is
+the difference between the time base published in cycle c + 28 and the one
+published in cycle c + 27.
+
+Steps
+~~~~~
+
+The time of day is the unstepped time plus an offset in seconds and
+nanoseconds. A step is turned into a new offset by a sequencer that adds it
+with a carry at 10^9. A negative step adds 10^9 − ns and the complement of
+the seconds, so both signs share one path. The new offset and the epoch
+increment apply together between two samples, so every published value
+belongs wholly to one epoch, and ``tod.epoch`` advances by exactly one per
+applied step. With the sequencer idle, the new epoch is published 31 cycles
+after the cycle in which ``step_valid`` is high (33 for a negative step, 25
+for a ``zstep_req`` alone).
+
+A ``zstep_req`` applies the unchanged offset and advances the epoch only. A
+``zstep_req`` that arrives while a step is pending or being computed is
+merged into that step. Requests in one cycle share one step. A second
+``step_valid`` must not arrive while an earlier one is still pending and the
+sequencer is busy, which the step sequencer leaves at most 19 cycles after a
+request.
+
+Published bus
+~~~~~~~~~~~~~
+
+``tod.tb`` is the upper 64 bits of E (48 integer bits and 16 fraction bits),
+``tod.frac`` the top 16 bits of the fraction, and ``tod.sec``, ``tod.ns``
+and ``tod.epoch`` belong to the same sample. Within an epoch the time of day
+equals the time base plus the sum of the applied steps, exactly, and
+``tod.frac`` equals the fraction bits of ``tod.tb``. The value visible in the
+cycle after core edge n is E(n) and ToD(n). The bus is delayed 16 cycles
+after the last add so that the PPS logic sees every value ahead of its
+publication.
+
+The parameter ``NS_RESET`` sets the reset value of the unstepped nanoseconds
+(0 in the block). The unit testbench sets it near 10^9 to reach the rollover.
+
+PPS output
+~~~~~~~~~~
+
+Ticks fall at nanosecond values that are multiples of ``tod_cfg.period``,
+which must divide 10^9. ``pps_out`` rises at the edge n for which
+ToD(n) < tick ≤ ToD(n + 1), where both values are taken in the second of
+ToD(n) and the tick at 10^9 is the start of the next second. It is high in
+the cycle in which ToD(n) is published. In that cycle ``pps_code`` is
+
+   min(255, floor(((tick − ns(n)) · 2^16 − frac(n)) / ``delay_step``))
+
+with ns(n) and frac(n) the published nanoseconds and 16-bit fraction, and it
+holds until the next rise. ``pps_out`` falls at the first edge m for which the
+integer nanoseconds of ``tod.tb`` (modulo 2^32) have advanced by at least
+``tod_cfg.pps_width`` since edge n. The width must be at least 20 ns.
+
+The next tick is found by a restoring division of the current nanoseconds by
+the period, one bit every two cycles, after reset and after each nonzero
+step. A tick that falls within 200 cycles after reset or after the first
+sample of a stepped epoch may be skipped. The delay-line code comes from a
+shift-and-subtract division over nine cycles, which the 16-cycle lead covers.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench checks, every cycle, the relation between time of day,
+time base and steps, the fraction, the nanosecond range, monotonic time
+within an epoch, every PPS rise against a tick and its code, and every pulse
+width. It also checks every time-base increment against ``rate`` 28 cycles
+earlier. It runs the rate clamp at both limits, the unstepped and the stepped
+rollover, positive and negative steps with carry and borrow, zero steps alone
+and merged, random steps, and a core reset in mid-run. Both simulators pass
+it on several seeds.
+
+4.9 Registers, counters and interrupts
+--------------------------------------
+
+``mtsu_regs`` holds the AXI4-Lite slave (``mtsu_axil_slave``), the global page
+(``mtsu_regs_global``) and one page per port (``mtsu_regs_port``). The slave
+accepts address and data in either order and returns read data two cycles
+after the address handshake. Event counters are 32 bits wide and are kept as
+two 16-bit halves with a registered carry, so that no wide increment lies in
+one cycle. The register map and the outcome of requests that meet on one
+register are given in the interface specification, section 5.
