@@ -5,6 +5,7 @@
 include tools/tools.mk
 include formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/coverage.mk
 
 BUILDS  := 1:16 1:64 1:128 2:16 2:64 2:128 4:16 4:64 4:128
 SOURCES := -f rtl/mtsu.f syn/mtsu_build.sv

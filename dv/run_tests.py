@@ -185,6 +185,9 @@ def main():
     for test in tests:
         builds.setdefault(test["key"], test)
     per_build = max(1, args.jobs // max(1, len(builds)))
+    if args.coverage:
+        # Coverage builds are few and slow to compile, so each gets every job.
+        per_build = args.jobs
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         done = {key: pool.submit(verilator_build, test, per_build,
                                  args.coverage)
