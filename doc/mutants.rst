@@ -119,6 +119,8 @@ regs          2       2        4        4      0
 Total         15      15       30       27     3
 ============= ======= ======== ======== ====== ========
 
+The counts above are those of the first run.
+
 The first failure of 20 kills was an error from a testbench check, of 4 a
 concurrent assertion in the RTL, and of 3 a ``$fatal`` from a testbench
 check. No kill came from a watchdog, and no mutant timed out.
@@ -126,24 +128,24 @@ check. No kill came from a watchdog, and no mutant timed out.
 3. Survivors
 ============
 
-None of the three survivors is equivalent to the design, so none is waived,
-and ``make mutants`` fails until their tests are added. Each suggested check
-was tried on a copy of the testbench or RTL, where it passes on the design
-and kills the mutant.
+The first run left three survivors, none of them equivalent to the design.
+Each got a new check, and a second run of the whole table with
+``make mutants`` killed all 30 mutants. No mutant is waived.
 
-The following table gives the survivors and their disposition.
+The following table gives the three survivors of the first run and the check
+that now kills each.
 
 ==== ================================ =========================================== ============================================
-Id   Line                             Why it survived                             Test to add
+Id   Line                             Why it survived                             Check added
 ==== ================================ =========================================== ============================================
-m01  ``mtsu_stamp_offsets.sv:168``    Every lane after lane 0 counts as in        Raise ``fault`` or one ``trk_reacq`` bit
-     ``collect_lane == '0`` becomes   sequence, so the rest of a marker round     after marker word 2. ``offsets_valid`` must
-     ``!=``                           after a clear commits an offset set. The    stay low, and stamps INVALID, until the
-                                      stamp test never clears inside a round.     next complete round.
-m03  ``mtsu_tod.sv:150``              A rate below nominal + limit whose high     Set the rate to nominal + limit - 1 and
-     ``>`` becomes ``>=``             22 bits equal the limit's is clamped. The   nominal - limit + 1, and check that the
-                                      test uses no rate that close to a limit.    applied rate equals the rate word.
-m15  ``mtsu_lane_tracker.sv:386``     A restart reloads F about 1.3 ppm above     Assert in ``mtsu_lane_tracker`` that the
-     ``1'b0`` becomes ``1'b1``        nominal. The loop removes the offset like   high segment of F equals the nominal one
-                                      any lane ppm, inside the test's limits.     two cycles after a restart ends.
+m01  ``mtsu_stamp_offsets.sv:168``    Every lane after lane 0 counts as in        ``tb_stamp`` raises ``fault`` after marker
+     ``collect_lane == '0`` becomes   sequence, so the rest of a marker round     word 2. ``offsets_valid`` must stay low,
+     ``!=``                           after a clear commits an offset set.        and stamps invalid, until the next
+                                                                                  complete round.
+m03  ``mtsu_tod.sv:150``              A rate below nominal + limit whose high     ``tb_tod`` sets the rate to nominal + limit
+     ``>`` becomes ``>=``             22 bits equal the limit's is clamped.       - 1 and nominal - limit + 1 and checks that
+                                                                                  the applied rate equals the rate word.
+m15  ``mtsu_lane_tracker.sv:386``     A restart reloads F about 1.3 ppm above     ``a_restart_nominal_freq`` in
+     ``1'b0`` becomes ``1'b1``        nominal, which the loop then removes.       ``mtsu_lane_tracker`` checks the high
+                                                                                  segment of F after a restart.
 ==== ================================ =========================================== ============================================
