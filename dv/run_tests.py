@@ -69,7 +69,7 @@ def top_tests(path, flists, model):
             "sources": model,
             "params": params,
             "seed": seed,
-            "plusargs": ["+TEST=" + name] + row[4:],
+            "plusargs": ["+TEST=" + name, "+SEED=" + seed] + row[4:],
             "key": "tb_top_p%s_d%s" % (ports, depth),
         })
     return tests

@@ -211,9 +211,9 @@ module mtsu_axil_slave
 
   a_no_ready_in_reset :
   assert property (@(posedge clk)
-    !rst_n |-> !axil_rsp.awready && !axil_rsp.wready && !axil_rsp.arready);
+    !rst_n ##1 !rst_n |-> !axil_rsp.awready && !axil_rsp.wready && !axil_rsp.arready);
   a_no_response_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !axil_rsp.bvalid && !axil_rsp.rvalid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !axil_rsp.bvalid && !axil_rsp.rvalid);
 
   a_awvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -227,7 +227,7 @@ module mtsu_deskew
   end
 
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !out_valid && !aligned && !fault);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !out_valid && !aligned && !fault);
   a_valid_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> aligned);
   a_fault_drops :

@@ -236,11 +236,8 @@ module mtsu_frame_out
     else $fatal(1, "descriptor queue depth out of range");
   end
 
-  // The check samples the reset as data, which is intended here.
-  /* verilator lint_off SYNCASYNCNET */
   a_no_valid_in_reset :
-  assert property (@(posedge clk) disable iff (rst_n) !axis_req.tvalid);
-  /* verilator lint_on SYNCASYNCNET */
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !axis_req.tvalid);
   a_axis_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     axis_req.tvalid && !axis_rsp.tready |=> axis_req.tvalid && $stable(

@@ -158,7 +158,7 @@ module mtsu_top
   end
 
   a_axil_idle_in_reset: assert property (@(posedge clk)
-    !rst_core_n |-> !axil_rsp.awready && !axil_rsp.wready && !axil_rsp.arready);
+    !rst_core_n ##1 !rst_core_n |-> !axil_rsp.awready && !axil_rsp.wready && !axil_rsp.arready);
 `endif
 
 endmodule

@@ -1,0 +1,1150 @@
+/* ==========================================================================
+ * mtsu_model.c : Melfi-TSU transaction-level reference model
+ * ========================================================================== */
+
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mtsu_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ==========================================================================
+ * Constants and types
+ * ========================================================================== */
+
+#define RING_ROUNDS   2048
+#define BLOCK_BITS    66
+#define MAX_FLIPS     64
+#define MAX_LOSS      8
+#define MAX_WINDOWS   32
+#define MAX_DIRECTED  256
+#define MAX_OFFSETS   64
+#define EPOCHS        65536
+#define FRAC_PER_NS   65536.0
+
+#define HDR_DATA      2u
+#define HDR_CTRL      1u
+
+#define BT_IDLE       0x1Eu
+#define BT_START      0x78u
+#define CTRL_ERROR    0x1Eu
+
+static const uint8_t term_type[8] = {
+  0x87, 0x99, 0xAA, 0xB4, 0xCC, 0xD2, 0xE1, 0xFF
+};
+
+typedef struct {
+  uint8_t  hdr;
+  uint64_t payload;
+} block_t;
+
+typedef struct {
+  int       len;
+  uint8_t  *data;
+  long long round;
+  int       lane;
+  double    wire;
+  int       flags;
+} frame_t;
+
+typedef struct {
+  int len;
+  int gap;
+  int options;
+} directed_t;
+
+typedef struct {
+  long long first;
+  long long last;
+} span_t;
+
+typedef struct {
+  int epoch;
+  int latency;
+  int asym;
+} offsets_t;
+
+typedef struct {
+  /* geometry */
+  double    ppm;
+  double    period;
+  double    phase[MTSU_MODEL_PHYS];
+  int       skew[MTSU_MODEL_PCS];
+  int       pcs_phys[MTSU_MODEL_PCS];
+  int       pcs_slot[MTSU_MODEL_PCS];
+  int       slot_pcs[MTSU_MODEL_PHYS][MTSU_MODEL_SLOTS];
+
+  /* transmit state */
+  uint64_t  rng;
+  uint64_t  scrambler;
+  block_t   ring[RING_ROUNDS][MTSU_MODEL_PCS];
+  long long next_round;
+  uint8_t   bip[MTSU_MODEL_PCS];
+  int       marker_flip[MTSU_MODEL_PCS];
+
+  /* frame generator */
+  int       enable;
+  int       min_len;
+  int       max_len;
+  int       min_gap;
+  int       max_gap;
+  int       gap_left;
+  int       in_frame;
+  int       frame_index;
+  int       frame_pos;
+  int       frame_options;
+  int       frame_gap;
+  int       deliver_max;
+  directed_t directed[MAX_DIRECTED];
+  int       directed_head;
+  int       directed_count;
+
+  /* lane words */
+  long long word[MTSU_MODEL_PHYS];
+  long long flips[MTSU_MODEL_PHYS][MAX_FLIPS];
+  int       flip_count[MTSU_MODEL_PHYS];
+  span_t    loss[MTSU_MODEL_PHYS][MAX_LOSS];
+  int       loss_count[MTSU_MODEL_PHYS];
+  long long loss_after_start_words;
+
+  /* frames */
+  frame_t  *frames;
+  int       frame_count;
+  int       frame_alloc;
+  double    windows[MAX_WINDOWS][2];
+  int       window_count;
+
+  /* stamp settings */
+  offsets_t offsets[MAX_OFFSETS];
+  int       offset_count;
+} port_t;
+
+typedef struct {
+  double    t;
+  long long sec;
+  double    ns;
+} tod_anchor_t;
+
+/* ==========================================================================
+ * State
+ * ========================================================================== */
+
+static int     model_ports = 1;
+static int     model_interval = 16384;
+static int     marker_table[MTSU_MODEL_PCS];
+static port_t *ports[MTSU_MODEL_PORTS];
+
+static tod_anchor_t anchor;
+static int     anchor_epoch;
+static double  tod_ratio = 1.0;
+static int     epoch_known[EPOCHS];
+static long long epoch_sec[EPOCHS];
+static double  epoch_ns[EPOCHS];
+
+static const int marker_default[MTSU_MODEL_PCS] = {
+  0x2168C1, 0x8E719D, 0xE84B59, 0x7B954D, 0x0907F5,
+  0xC214DD, 0x264A9A, 0x66457B, 0x7624A0, 0xFBC968,
+  0x996CFD, 0x5591B9, 0xB2B95C, 0xBDF81A, 0xCAC783,
+  0xCD3635, 0x4C31C4, 0xB7D6AD, 0x2A665F, 0xE5F0C0
+};
+
+/* An out-of-range port stops the run with a message, because the simulator
+ * reports a fault in foreign code without the function name. */
+static port_t *port_of(int port, const char *fn)
+{
+  if (port < 0 || port >= MTSU_MODEL_PORTS || ports[port] == NULL) {
+    fprintf(stderr, "mtsu_model: %s called for port %d, which is not built\n", fn, port);
+    exit(2);
+  }
+  return ports[port];
+}
+
+/* ==========================================================================
+ * Random numbers
+ * ========================================================================== */
+
+static uint64_t rng_next(uint64_t *state)
+{
+  uint64_t x = *state;
+  x ^= x >> 12;
+  x ^= x << 25;
+  x ^= x >> 27;
+  *state = x;
+  return x * 0x2545F4914F6CDD1DULL;
+}
+
+static int rng_range(uint64_t *state, int lo, int hi)
+{
+  if (hi <= lo) {
+    return lo;
+  }
+  return lo + (int)(rng_next(state) % (uint64_t)(hi - lo + 1));
+}
+
+static double rng_unit(uint64_t *state)
+{
+  return (double)(rng_next(state) >> 11) / 9007199254740992.0;
+}
+
+/* ==========================================================================
+ * Setup
+ * ========================================================================== */
+
+static void geometry_default(port_t *p)
+{
+  int k;
+  int l;
+
+  p->ppm = 0.0;
+  p->period = 1000.0 / MTSU_MODEL_LANE_MHZ;
+  for (k = 0; k < MTSU_MODEL_PCS; k++) {
+    p->skew[k] = 0;
+    p->pcs_phys[k] = k / MTSU_MODEL_SLOTS;
+    p->pcs_slot[k] = k % MTSU_MODEL_SLOTS;
+    p->slot_pcs[k / MTSU_MODEL_SLOTS][k % MTSU_MODEL_SLOTS] = k;
+  }
+  for (l = 0; l < MTSU_MODEL_PHYS; l++) {
+    p->phase[l] = 1.0 + rng_unit(&p->rng) * p->period;
+  }
+}
+
+void mtsu_model_init(int nports, int seed)
+{
+  int i;
+
+  model_ports = nports < 1 ? 1 : (nports > MTSU_MODEL_PORTS ? MTSU_MODEL_PORTS : nports);
+  model_interval = 16384;
+  for (i = 0; i < MTSU_MODEL_PCS; i++) {
+    marker_table[i] = marker_default[i];
+  }
+  for (i = 0; i < MTSU_MODEL_PORTS; i++) {
+    port_t *p = ports[i];
+    int f;
+
+    if (p != NULL) {
+      for (f = 0; f < p->frame_count; f++) {
+        free(p->frames[f].data);
+      }
+      free(p->frames);
+      free(p);
+      ports[i] = NULL;
+    }
+    if (i >= model_ports) {
+      continue;
+    }
+    p = (port_t *)calloc(1, sizeof(port_t));
+    p->rng = 0x9E3779B97F4A7C15ULL * (uint64_t)(seed * 8 + i + 1) + 0x1234567ULL;
+    p->scrambler = rng_next(&p->rng) & ((1ULL << 58) - 1);
+    p->min_len = 64;
+    p->max_len = 1518;
+    p->min_gap = 1;
+    p->max_gap = 2;
+    p->deliver_max = 0x3FFF;
+    p->loss_after_start_words = 100;
+    for (f = 0; f < MTSU_MODEL_PCS; f++) {
+      p->marker_flip[f] = -1;
+    }
+    geometry_default(p);
+    ports[i] = p;
+  }
+  memset(epoch_known, 0, sizeof(epoch_known));
+  anchor.t = 0.0;
+  anchor.sec = 0;
+  anchor.ns = 0.0;
+  anchor_epoch = 0;
+  epoch_known[0] = 1;
+  epoch_sec[0] = 0;
+  epoch_ns[0] = 0.0;
+  tod_ratio = (1912194135263.0 / 1099511627776.0) * MTSU_MODEL_CORE_MHZ / 1000.0;
+}
+
+void mtsu_model_set_marker(int lane, int m012)
+{
+  if (lane >= 0 && lane < MTSU_MODEL_PCS) {
+    marker_table[lane] = m012 & 0xFFFFFF;
+  }
+}
+
+int mtsu_model_marker(int lane)
+{
+  return marker_table[lane % MTSU_MODEL_PCS];
+}
+
+void mtsu_model_set_interval(int interval)
+{
+  model_interval = interval;
+}
+
+int mtsu_model_interval(void)
+{
+  return model_interval;
+}
+
+void mtsu_model_set_ppm(int port, double ppm)
+{
+  port_t *p = port_of(port, __func__);
+  int l;
+  double old = p->period;
+
+  p->ppm = ppm;
+  p->period = 1000.0 / (MTSU_MODEL_LANE_MHZ * (1.0 + ppm * 1e-6));
+  for (l = 0; l < MTSU_MODEL_PHYS; l++) {
+    p->phase[l] = 1.0 + (p->phase[l] - 1.0) * p->period / old;
+  }
+}
+
+void mtsu_model_set_skew(int port, int pcs_lane, int bits)
+{
+  port_of(port, __func__)->skew[pcs_lane] = bits;
+}
+
+void mtsu_model_random_skew(int port, int max_blocks)
+{
+  port_t *p = port_of(port, __func__);
+  int k;
+  int span = max_blocks > 1 ? (max_blocks - 1) * BLOCK_BITS : 0;
+
+  for (k = 0; k < MTSU_MODEL_PCS; k++) {
+    p->skew[k] = rng_range(&p->rng, 0, span);
+  }
+  p->skew[rng_range(&p->rng, 0, MTSU_MODEL_PCS - 1)] = 0;
+}
+
+void mtsu_model_set_assign(int port, int pcs_lane, int phys, int slot)
+{
+  port_t *p = port_of(port, __func__);
+
+  p->pcs_phys[pcs_lane] = phys;
+  p->pcs_slot[pcs_lane] = slot;
+  p->slot_pcs[phys][slot] = pcs_lane;
+}
+
+void mtsu_model_random_assign(int port)
+{
+  port_t *p = port_of(port, __func__);
+  int order[MTSU_MODEL_PCS];
+  int i;
+
+  for (i = 0; i < MTSU_MODEL_PCS; i++) {
+    order[i] = i;
+  }
+  for (i = MTSU_MODEL_PCS - 1; i > 0; i--) {
+    int j = rng_range(&p->rng, 0, i);
+    int t = order[i];
+    order[i] = order[j];
+    order[j] = t;
+  }
+  for (i = 0; i < MTSU_MODEL_PCS; i++) {
+    mtsu_model_set_assign(port, order[i], i / MTSU_MODEL_SLOTS, i % MTSU_MODEL_SLOTS);
+  }
+}
+
+void mtsu_model_set_phase(int port, int phys, double phase_ns)
+{
+  port_of(port, __func__)->phase[phys] = phase_ns;
+}
+
+double mtsu_model_lane_period(int port)
+{
+  return port_of(port, __func__)->period;
+}
+
+double mtsu_model_lane_phase(int port, int phys)
+{
+  return port_of(port, __func__)->phase[phys];
+}
+
+/* ==========================================================================
+ * Wire time
+ * ========================================================================== */
+
+static double block_time(const port_t *p, int k, long long round)
+{
+  double ui = p->period / 64.0;
+  double n = 5.0 * ((double)round * BLOCK_BITS + p->skew[k]) + p->pcs_slot[k];
+
+  return p->phase[p->pcs_phys[k]] + n * ui;
+}
+
+static double round_time(const port_t *p, long long round)
+{
+  double w = block_time(p, 0, round);
+  int k;
+
+  for (k = 1; k < MTSU_MODEL_PCS; k++) {
+    double t = block_time(p, k, round);
+    if (t < w) {
+      w = t;
+    }
+  }
+  return w;
+}
+
+double mtsu_model_round_time(int port, long long round)
+{
+  return round_time(port_of(port, __func__), round);
+}
+
+double mtsu_model_skew_ns(int port)
+{
+  const port_t *p = port_of(port, __func__);
+  double lo = block_time(p, 0, 0);
+  double hi = lo;
+  int k;
+
+  for (k = 1; k < MTSU_MODEL_PCS; k++) {
+    double t = block_time(p, k, 0);
+    lo = t < lo ? t : lo;
+    hi = t > hi ? t : hi;
+  }
+  return hi - lo;
+}
+
+int mtsu_model_earliest_phys(int port)
+{
+  const port_t *p = port_of(port, __func__);
+  double w = block_time(p, 0, 0);
+  int best = 0;
+  int k;
+
+  for (k = 1; k < MTSU_MODEL_PCS; k++) {
+    if (block_time(p, k, 0) < w) {
+      w = block_time(p, k, 0);
+      best = k;
+    }
+  }
+  return p->pcs_phys[best];
+}
+
+int mtsu_model_deepest_lane(int port)
+{
+  const port_t *p = port_of(port, __func__);
+  double w = block_time(p, 0, 0);
+  int best = 0;
+  int k;
+
+  for (k = 1; k < MTSU_MODEL_PCS; k++) {
+    if (block_time(p, k, 0) > w) {
+      w = block_time(p, k, 0);
+      best = k;
+    }
+  }
+  return best;
+}
+
+/* ==========================================================================
+ * Block encoding
+ * ========================================================================== */
+
+static uint64_t crc32_bytes(const uint8_t *data, int len)
+{
+  uint32_t crc = 0xFFFFFFFFu;
+  int i;
+  int b;
+
+  for (i = 0; i < len; i++) {
+    crc ^= data[i];
+    for (b = 0; b < 8; b++) {
+      crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1u)));
+    }
+  }
+  return ~crc & 0xFFFFFFFFu;
+}
+
+static block_t idle_block(void)
+{
+  block_t b;
+
+  b.hdr = HDR_CTRL;
+  b.payload = BT_IDLE;
+  return b;
+}
+
+static block_t error_block(void)
+{
+  block_t b;
+  int i;
+
+  b.hdr = HDR_CTRL;
+  b.payload = BT_IDLE;
+  for (i = 0; i < 8; i++) {
+    b.payload |= (uint64_t)CTRL_ERROR << (8 + 7 * i);
+  }
+  return b;
+}
+
+static block_t start_block(void)
+{
+  block_t b;
+  int i;
+
+  b.hdr = HDR_CTRL;
+  b.payload = BT_START;
+  for (i = 1; i < 7; i++) {
+    b.payload |= (uint64_t)0x55 << (8 * i);
+  }
+  b.payload |= (uint64_t)0xD5 << 56;
+  return b;
+}
+
+static block_t marker_block(int lane, uint8_t bip)
+{
+  block_t b;
+  uint64_t m = (uint64_t)marker_table[lane];
+  uint64_t inv = ~m & 0xFFFFFFu;
+
+  b.hdr = HDR_CTRL;
+  b.payload = m | ((uint64_t)bip << 24) | (inv << 32) | ((uint64_t)(uint8_t)~bip << 56);
+  return b;
+}
+
+static int block_bit(const block_t *b, int i)
+{
+  if (i < 2) {
+    return (b->hdr >> i) & 1;
+  }
+  return (int)((b->payload >> (i - 2)) & 1u);
+}
+
+static uint8_t bip_fold(uint8_t bip, const block_t *b)
+{
+  int i;
+
+  for (i = 0; i < BLOCK_BITS; i++) {
+    if (block_bit(b, i)) {
+      int pos = i < 2 ? 3 + i : (i - 2) % 8;
+      bip ^= (uint8_t)(1u << pos);
+    }
+  }
+  return bip;
+}
+
+static uint64_t scramble(uint64_t *state, uint64_t payload)
+{
+  uint64_t s = *state;
+  uint64_t out = 0;
+  int i;
+
+  for (i = 0; i < 64; i++) {
+    uint64_t bit = ((payload >> i) ^ (s >> 38) ^ (s >> 57)) & 1u;
+    out |= bit << i;
+    s = ((s << 1) | bit) & ((1ULL << 58) - 1);
+  }
+  *state = s;
+  return out;
+}
+
+/* ==========================================================================
+ * Frame generator
+ * ========================================================================== */
+
+static void frame_new(port_t *p, int len, long long round, int lane, int options)
+{
+  frame_t *f;
+  int i;
+  uint64_t crc;
+
+  if (p->frame_count == p->frame_alloc) {
+    p->frame_alloc = p->frame_alloc ? 2 * p->frame_alloc : 1024;
+    p->frames = (frame_t *)realloc(p->frames, sizeof(frame_t) * (size_t)p->frame_alloc);
+  }
+  f = &p->frames[p->frame_count];
+  f->len = len;
+  f->data = (uint8_t *)malloc((size_t)(len > 0 ? len : 1));
+  for (i = 0; i < len - 4; i++) {
+    f->data[i] = (uint8_t)rng_next(&p->rng);
+  }
+  if (len >= 4) {
+    crc = crc32_bytes(f->data, len - 4);
+    for (i = 0; i < 4; i++) {
+      f->data[len - 4 + i] = (uint8_t)(crc >> (8 * i));
+    }
+  }
+  f->round = round;
+  f->lane = lane;
+  f->wire = round_time(p, round) + lane * MTSU_MODEL_AGG_NS;
+  f->flags = 0;
+  if (options & (MTSU_DIR_ERR_AFTER_START | MTSU_DIR_TERM_EMPTY) || len == 0) {
+    f->flags |= MTSU_FR_CANCEL;
+  }
+  if (options & MTSU_DIR_ERR_MID) {
+    f->flags |= MTSU_FR_ERR;
+  }
+  if (options & MTSU_DIR_LOSS_AFTER_START) {
+    f->flags |= MTSU_FR_LOOSE;
+  }
+  p->frame_index = p->frame_count;
+  p->frame_count++;
+}
+
+/* Frames near a loss may be cut or lost. The window opens a deskew span
+ * before the loss and closes three marker intervals after it. */
+static void loss_add(port_t *p, int phys, long long first, long long words)
+{
+  double from = p->phase[phys] + (double)first * p->period;
+  double to = from + (double)words * p->period;
+
+  if (p->loss_count[phys] < MAX_LOSS) {
+    p->loss[phys][p->loss_count[phys]].first = first;
+    p->loss[phys][p->loss_count[phys]].last = first + words - 1;
+    p->loss_count[phys]++;
+  }
+  if (p->window_count < MAX_WINDOWS) {
+    p->windows[p->window_count][0] = from - 200.0 - 12.8 * 140.0;
+    p->windows[p->window_count][1] = to + 3.0 * 12.8 * model_interval + 2000.0;
+    p->window_count++;
+  }
+}
+
+static block_t next_block(port_t *p, int port, long long round, int lane)
+{
+  block_t b;
+
+  /* frame body */
+  if (p->in_frame) {
+    frame_t *f = &p->frames[p->frame_index];
+    int left = f->len - p->frame_pos;
+    int i;
+
+    if (p->frame_options & (MTSU_DIR_ERR_AFTER_START | MTSU_DIR_TERM_EMPTY)) {
+      p->in_frame = 0;
+      p->gap_left = p->frame_gap;
+      if (p->frame_options & MTSU_DIR_TERM_EMPTY) {
+        b.hdr = HDR_CTRL;
+        b.payload = term_type[0];
+        return b;
+      }
+      return error_block();
+    }
+    if ((p->frame_options & MTSU_DIR_ERR_MID) && p->frame_pos >= 16) {
+      p->in_frame = 0;
+      p->gap_left = p->frame_gap;
+      return error_block();
+    }
+    if (left >= 8) {
+      b.hdr = HDR_DATA;
+      b.payload = 0;
+      for (i = 0; i < 8; i++) {
+        b.payload |= (uint64_t)f->data[p->frame_pos + i] << (8 * i);
+      }
+      p->frame_pos += 8;
+      return b;
+    }
+    b.hdr = HDR_CTRL;
+    b.payload = term_type[left];
+    for (i = 0; i < left; i++) {
+      b.payload |= (uint64_t)f->data[p->frame_pos + i] << (8 * (i + 1));
+    }
+    p->frame_pos += left;
+    p->in_frame = 0;
+    p->gap_left = p->frame_gap;
+    return b;
+  }
+
+  /* inter-frame gap */
+  if (p->gap_left > 0) {
+    p->gap_left--;
+    return idle_block();
+  }
+
+  /* next start, directed frames first */
+  if (p->directed_count > 0) {
+    directed_t *d = &p->directed[p->directed_head];
+
+    if ((d->options & MTSU_DIR_AFTER_MARKER) && round % model_interval != 1) {
+      return idle_block();
+    }
+    if ((d->options & MTSU_DIR_LAST_LANE) && lane != mtsu_model_deepest_lane(port)) {
+      return idle_block();
+    }
+    frame_new(p, d->len, round, lane, d->options);
+    p->frame_options = d->options;
+    p->frame_gap = d->gap;
+    p->directed_head = (p->directed_head + 1) % MAX_DIRECTED;
+    p->directed_count--;
+  } else if (p->enable) {
+    frame_new(p, rng_range(&p->rng, p->min_len, p->max_len), round, lane, 0);
+    p->frame_options = 0;
+    p->frame_gap = rng_range(&p->rng, p->min_gap, p->max_gap);
+  } else {
+    return idle_block();
+  }
+  p->in_frame = 1;
+  p->frame_pos = 0;
+
+  /* lane loss from the next round of the start lane */
+  if (p->frame_options & MTSU_DIR_LOSS_AFTER_START) {
+    int phys = p->pcs_phys[lane];
+    double n = 5.0 * ((double)(round + 1) * BLOCK_BITS + p->skew[lane]) + p->pcs_slot[lane];
+    loss_add(p, phys, (long long)(n / 64.0), p->loss_after_start_words);
+  }
+  return start_block();
+}
+
+static void round_generate(port_t *p, int port)
+{
+  long long r = p->next_round;
+  block_t *row = p->ring[r % RING_ROUNDS];
+  int k;
+
+  if (r % model_interval == 0) {
+    for (k = 0; k < MTSU_MODEL_PCS; k++) {
+      row[k] = marker_block(k, p->bip[k]);
+      p->bip[k] = bip_fold(0, &row[k]);
+      if (p->marker_flip[k] >= 0) {
+        int bit = p->marker_flip[k];
+        if (bit < 2) {
+          row[k].hdr ^= (uint8_t)(1u << bit);
+        } else {
+          row[k].payload ^= 1ULL << (bit - 2);
+        }
+        p->marker_flip[k] = -1;
+      }
+    }
+  } else {
+    for (k = 0; k < MTSU_MODEL_PCS; k++) {
+      block_t b = next_block(p, port, r, k);
+      b.payload = scramble(&p->scrambler, b.payload);
+      row[k] = b;
+      p->bip[k] = bip_fold(p->bip[k], &row[k]);
+    }
+  }
+  p->next_round++;
+}
+
+void mtsu_model_traffic(int port, int enable, int min_len, int max_len,
+                        int min_gap, int max_gap)
+{
+  port_t *p = port_of(port, __func__);
+
+  p->enable = enable;
+  p->min_len = min_len;
+  p->max_len = max_len;
+  p->min_gap = min_gap;
+  p->max_gap = max_gap;
+}
+
+void mtsu_model_directed(int port, int len, int gap, int options)
+{
+  port_t *p = port_of(port, __func__);
+
+  if (p->directed_count < MAX_DIRECTED) {
+    directed_t *d = &p->directed[(p->directed_head + p->directed_count) % MAX_DIRECTED];
+    d->len = len;
+    d->gap = gap;
+    d->options = options;
+    p->directed_count++;
+  }
+}
+
+void mtsu_model_set_max_len(int port, int max_len)
+{
+  port_of(port, __func__)->deliver_max = max_len;
+}
+
+void mtsu_model_marker_error(int port, int pcs_lane, int bit)
+{
+  port_of(port, __func__)->marker_flip[pcs_lane] = bit;
+}
+
+void mtsu_model_bit_error(int port, int phys, int count)
+{
+  port_t *p = port_of(port, __func__);
+  int i;
+
+  for (i = 0; i < count && p->flip_count[phys] < MAX_FLIPS; i++) {
+    long long n = (p->word[phys] + 16) * 64 + rng_range(&p->rng, 0, 64 * 1024);
+    p->flips[phys][p->flip_count[phys]++] = n;
+  }
+}
+
+void mtsu_model_lane_loss(int port, int phys, int blocks)
+{
+  port_t *p = port_of(port, __func__);
+  long long words = ((long long)blocks * BLOCK_BITS * MTSU_MODEL_SLOTS + 63) / 64;
+
+  loss_add(p, phys, p->word[phys], words);
+}
+
+void mtsu_model_loose_window(int port, double from_ns, double to_ns)
+{
+  port_t *p = port_of(port, __func__);
+
+  if (p->window_count < MAX_WINDOWS) {
+    p->windows[p->window_count][0] = from_ns;
+    p->windows[p->window_count][1] = to_ns;
+    p->window_count++;
+  }
+}
+
+void mtsu_model_loose_close(int port, double to_ns)
+{
+  port_t *p = port_of(port, __func__);
+  int i;
+
+  for (i = 0; i < p->window_count; i++) {
+    if (p->windows[i][1] > to_ns) {
+      p->windows[i][1] = to_ns;
+    }
+  }
+}
+
+/* ==========================================================================
+ * Lane words
+ * ========================================================================== */
+
+static const block_t *round_block(port_t *p, int port, long long round, int lane)
+{
+  while (p->next_round <= round) {
+    round_generate(p, port);
+  }
+  return &p->ring[round % RING_ROUNDS][lane];
+}
+
+long long mtsu_model_lane_word(int port, int phys, int *valid)
+{
+  port_t *p = port_of(port, __func__);
+  long long c = p->word[phys];
+  uint64_t word = 0;
+  int j;
+  int i;
+
+  p->word[phys]++;
+
+  for (i = 0; i < p->loss_count[phys]; i++) {
+    if (c >= p->loss[phys][i].first && c <= p->loss[phys][i].last) {
+      *valid = 0;
+      return (long long)rng_next(&p->rng);
+    }
+  }
+  *valid = 1;
+
+  for (j = 0; j < 64; j++) {
+    long long n = 64 * c + j;
+    long long m = n / MTSU_MODEL_SLOTS;
+    int k = p->slot_pcs[phys][n % MTSU_MODEL_SLOTS];
+    long long b = m - p->skew[k];
+    int bit;
+
+    if (b < 0) {
+      bit = (int)(rng_next(&p->rng) & 1u);
+    } else {
+      bit = block_bit(round_block(p, port, b / BLOCK_BITS, k), (int)(b % BLOCK_BITS));
+    }
+    word |= (uint64_t)bit << j;
+  }
+
+  for (i = 0; i < p->flip_count[phys]; i++) {
+    long long n = p->flips[phys][i];
+    if (n >= 64 * c && n < 64 * c + 64) {
+      word ^= 1ULL << (n - 64 * c);
+    }
+  }
+  return (long long)word;
+}
+
+/* ==========================================================================
+ * Frames
+ * ========================================================================== */
+
+int mtsu_model_frame_count(int port)
+{
+  return port_of(port, __func__)->frame_count;
+}
+
+int mtsu_model_frame_len(int port, int index)
+{
+  const port_t *p = port_of(port, __func__);
+  const frame_t *f = &p->frames[index];
+
+  if (f->flags & MTSU_FR_CANCEL) {
+    return 0;
+  }
+  if (f->flags & MTSU_FR_ERR) {
+    return 16;
+  }
+  return f->len > p->deliver_max ? p->deliver_max : f->len;
+}
+
+int mtsu_model_frame_flags(int port, int index)
+{
+  const port_t *p = port_of(port, __func__);
+  const frame_t *f = &p->frames[index];
+  int flags = f->flags;
+  int i;
+
+  if (!(flags & (MTSU_FR_CANCEL | MTSU_FR_ERR)) && f->len > p->deliver_max) {
+    flags |= MTSU_FR_TRUNC | MTSU_FR_ERR;
+  }
+  for (i = 0; i < p->window_count; i++) {
+    if (f->wire >= p->windows[i][0] && f->wire <= p->windows[i][1]) {
+      flags |= MTSU_FR_LOOSE;
+    }
+  }
+  return flags;
+}
+
+long long mtsu_model_frame_qword(int port, int index, int qword)
+{
+  const frame_t *f = &port_of(port, __func__)->frames[index];
+  uint64_t q = 0;
+  int i;
+
+  if (f->data == NULL) {
+    return 0;
+  }
+  for (i = 0; i < 8 && 8 * qword + i < f->len; i++) {
+    q |= (uint64_t)f->data[8 * qword + i] << (8 * i);
+  }
+  return (long long)q;
+}
+
+double mtsu_model_frame_wire(int port, int index)
+{
+  return port_of(port, __func__)->frames[index].wire;
+}
+
+int mtsu_model_frame_lane(int port, int index)
+{
+  return port_of(port, __func__)->frames[index].lane;
+}
+
+long long mtsu_model_frame_round(int port, int index)
+{
+  return port_of(port, __func__)->frames[index].round;
+}
+
+void mtsu_model_frame_release(int port, int index)
+{
+  port_t *p = port_of(port, __func__);
+  frame_t *f = &p->frames[index];
+
+  /* the frame being sent keeps its bytes */
+  if (p->in_frame && index == p->frame_index) {
+    return;
+  }
+  free(f->data);
+  f->data = NULL;
+}
+
+long long mtsu_model_round_now(int port)
+{
+  return port_of(port, __func__)->next_round;
+}
+
+double mtsu_model_lane_time(int port, int phys)
+{
+  const port_t *p = port_of(port, __func__);
+
+  return p->phase[phys] + (double)p->word[phys] * p->period;
+}
+
+/* ==========================================================================
+ * Time of day
+ * ========================================================================== */
+
+/* Each epoch's time of day is the anchor scale plus the sum of the steps
+ * commanded since the anchor epoch, held as seconds and nanoseconds. */
+
+void mtsu_model_tod_anchor(double t_ns, long long sec, int ns, int frac, int epoch)
+{
+  memset(epoch_known, 0, sizeof(epoch_known));
+  anchor.t = t_ns;
+  anchor.sec = sec;
+  anchor.ns = ns + frac / FRAC_PER_NS;
+  anchor_epoch = epoch & 0xFFFF;
+  epoch_known[anchor_epoch] = 1;
+  epoch_sec[anchor_epoch] = 0;
+  epoch_ns[anchor_epoch] = 0.0;
+}
+
+void mtsu_model_tod_step(int epoch, int neg, long long sec, int ns)
+{
+  int from = epoch & 0xFFFF;
+  int to = (epoch + 1) & 0xFFFF;
+  long long s = epoch_sec[from] + (neg ? -sec : sec);
+  double n = epoch_ns[from] + (neg ? -(double)ns : (double)ns);
+
+  epoch_known[to] = epoch_known[from];
+  epoch_sec[to] = s;
+  epoch_ns[to] = n;
+}
+
+void mtsu_model_set_rate(double t_ns, long long rate)
+{
+  double elapsed = (t_ns - anchor.t) * tod_ratio;
+
+  anchor.ns += elapsed;
+  anchor.t = t_ns;
+  tod_ratio = ((double)rate / 1099511627776.0) * MTSU_MODEL_CORE_MHZ / 1000.0;
+}
+
+void mtsu_model_set_port_offsets(int port, int epoch, int latency, int asym)
+{
+  port_t *p = port_of(port, __func__);
+
+  if (p->offset_count < MAX_OFFSETS) {
+    p->offsets[p->offset_count].epoch = epoch & 0xFFFF;
+    p->offsets[p->offset_count].latency = latency;
+    p->offsets[p->offset_count].asym = asym;
+    p->offset_count++;
+  }
+}
+
+static double port_offset_ns(const port_t *p, int epoch)
+{
+  double total = 0.0;
+  int i;
+
+  for (i = 0; i < p->offset_count; i++) {
+    int age = (int)(int16_t)(uint16_t)((epoch - p->offsets[i].epoch) & 0xFFFF);
+    if (age >= 0) {
+      total = (p->offsets[i].latency + (double)p->offsets[i].asym) / FRAC_PER_NS;
+    }
+  }
+  return total;
+}
+
+/* difference a - b of two times of day in ns, for nearby values, with
+ * seconds taken modulo 2^48 as the counter keeps them */
+static double tod_diff(long long sec_a, double ns_a, long long sec_b, double ns_b)
+{
+  long long ds = (sec_a - sec_b) & ((1LL << 48) - 1);
+
+  if (ds >= (1LL << 47)) {
+    ds -= 1LL << 48;
+  }
+  return (double)ds * 1e9 + (ns_a - ns_b);
+}
+
+double mtsu_model_tod_at(double t_ns, int epoch)
+{
+  int e = epoch & 0xFFFF;
+
+  return anchor.ns + epoch_ns[e] + (t_ns - anchor.t) * tod_ratio +
+         (double)(anchor.sec + epoch_sec[e]) * 1e9;
+}
+
+double mtsu_model_tod_error(double t_ns, long long sec, int ns, int frac, int epoch)
+{
+  int e = epoch & 0xFFFF;
+  double expect_ns = anchor.ns + epoch_ns[e] + (t_ns - anchor.t) * tod_ratio;
+
+  if (!epoch_known[e]) {
+    return 1e18;
+  }
+  return tod_diff(sec, ns + frac / FRAC_PER_NS, anchor.sec + epoch_sec[e], expect_ns);
+}
+
+double mtsu_model_expected_ns(int port, int index, int epoch)
+{
+  const port_t *p = port_of(port, __func__);
+  int e = epoch & 0xFFFF;
+
+  return anchor.ns + epoch_ns[e] + (p->frames[index].wire - anchor.t) * tod_ratio -
+         port_offset_ns(p, e);
+}
+
+double mtsu_model_stamp_error(int port, int index, long long sec, int ns, int frac, int epoch)
+{
+  int e = epoch & 0xFFFF;
+
+  if (!epoch_known[e]) {
+    return 1e18;
+  }
+  return tod_diff(sec, ns + frac / FRAC_PER_NS, anchor.sec + epoch_sec[e],
+                  mtsu_model_expected_ns(port, index, epoch));
+}
+
+int mtsu_model_pps_code(double t_ns, int epoch, int period, int step)
+{
+  int e = epoch & 0xFFFF;
+  double ns = anchor.ns + epoch_ns[e] + (t_ns - anchor.t) * tod_ratio;
+  double rate = tod_ratio * 1000.0 / MTSU_MODEL_CORE_MHZ;
+  double rest;
+  double code;
+
+  ns = fmod(ns, 1e9);
+  if (ns < 0) {
+    ns += 1e9;
+  }
+  rest = (double)period - fmod(ns, (double)period);
+  if (rest > rate || rest <= 0.0) {
+    return -1;
+  }
+  code = floor(rest * FRAC_PER_NS / (double)step);
+  return code > 255.0 ? 255 : (int)code;
+}
+
+/* ==========================================================================
+ * Servo
+ * ========================================================================== */
+
+static mtsu_servo_cfg_t servo_cfg;
+static double servo_integral;
+static double servo_rate;
+static int    servo_over;
+static double servo_first;
+
+void mtsu_servo_init(const mtsu_servo_cfg_t *cfg)
+{
+  servo_cfg = *cfg;
+  servo_integral = 0.0;
+  servo_rate = 0.0;
+  servo_over = 0;
+  servo_first = 0.0;
+}
+
+mtsu_servo_out_t mtsu_servo_sample(double offset_ns, double interval_s)
+{
+  mtsu_servo_out_t out;
+  double limit = servo_cfg.rate_limit_ppb;
+
+  out.step_ns = 0.0;
+  out.rate_ppb = servo_rate;
+  out.rejected = 0;
+
+  /* step after N consecutive large offsets */
+  if (fabs(offset_ns) > servo_cfg.step_threshold_ns) {
+    if (servo_over == 0) {
+      servo_first = offset_ns;
+    }
+    servo_over++;
+    if (servo_over >= servo_cfg.step_count) {
+      double slope = (offset_ns - servo_first) / ((servo_over - 1) * interval_s);
+      servo_integral = -slope + servo_rate;
+      servo_rate = servo_integral;
+      out.step_ns = -offset_ns;
+      servo_over = 0;
+    }
+    out.rate_ppb = servo_rate;
+    return out;
+  }
+  servo_over = 0;
+
+  if (servo_cfg.outlier_ns > 0.0 && fabs(offset_ns) > servo_cfg.outlier_ns) {
+    out.rejected = 1;
+    return out;
+  }
+
+  /* PI update under the rate limit */
+  servo_integral -= servo_cfg.ki * offset_ns;
+  servo_rate = servo_integral - servo_cfg.kp * offset_ns;
+  if (servo_rate > limit) {
+    servo_rate = limit;
+  } else if (servo_rate < -limit) {
+    servo_rate = -limit;
+  }
+  out.rate_ppb = servo_rate;
+  return out;
+}
+
+#ifdef __cplusplus
+}
+#endif

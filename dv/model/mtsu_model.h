@@ -1,0 +1,140 @@
+/* ==========================================================================
+ * mtsu_model.h : Melfi-TSU transaction-level reference model
+ * ========================================================================== */
+
+#ifndef MTSU_MODEL_H
+#define MTSU_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ==========================================================================
+ * Constants
+ * ========================================================================== */
+
+#define MTSU_MODEL_PORTS       4
+#define MTSU_MODEL_PHYS        4
+#define MTSU_MODEL_SLOTS       5
+#define MTSU_MODEL_PCS         20
+#define MTSU_MODEL_LANE_MHZ    402.83203125
+#define MTSU_MODEL_CORE_MHZ    575.0
+#define MTSU_MODEL_AGG_NS      0.64
+
+/* frame flags */
+#define MTSU_FR_ERR            0x01
+#define MTSU_FR_CANCEL         0x02
+#define MTSU_FR_TRUNC          0x04
+#define MTSU_FR_LOOSE          0x08
+
+/* directed frame options */
+#define MTSU_DIR_ERR_AFTER_START 0x01
+#define MTSU_DIR_LOSS_AFTER_START 0x02
+#define MTSU_DIR_ERR_MID       0x04
+#define MTSU_DIR_LAST_LANE     0x08
+#define MTSU_DIR_AFTER_MARKER  0x10
+#define MTSU_DIR_TERM_EMPTY    0x20
+
+/* ==========================================================================
+ * Setup
+ * ========================================================================== */
+
+void   mtsu_model_init(int ports, int seed);
+void   mtsu_model_set_marker(int lane, int m012);
+int    mtsu_model_marker(int lane);
+void   mtsu_model_set_interval(int interval);
+int    mtsu_model_interval(void);
+
+/* transmit geometry of one port, fixed before the first lane word */
+void   mtsu_model_set_ppm(int port, double ppm);
+void   mtsu_model_set_skew(int port, int pcs_lane, int bits);
+void   mtsu_model_random_skew(int port, int max_blocks);
+void   mtsu_model_set_assign(int port, int pcs_lane, int phys, int slot);
+void   mtsu_model_random_assign(int port);
+void   mtsu_model_set_phase(int port, int phys, double phase_ns);
+double mtsu_model_lane_period(int port);
+double mtsu_model_lane_phase(int port, int phys);
+double mtsu_model_skew_ns(int port);
+double mtsu_model_round_time(int port, long long round);
+int    mtsu_model_earliest_phys(int port);
+int    mtsu_model_deepest_lane(int port);
+
+/* ==========================================================================
+ * Traffic
+ * ========================================================================== */
+
+void   mtsu_model_traffic(int port, int enable, int min_len, int max_len,
+                          int min_gap, int max_gap);
+void   mtsu_model_directed(int port, int len, int gap, int options);
+void   mtsu_model_set_max_len(int port, int max_len);
+void   mtsu_model_marker_error(int port, int pcs_lane, int bit);
+void   mtsu_model_bit_error(int port, int phys, int count);
+void   mtsu_model_lane_loss(int port, int phys, int blocks);
+void   mtsu_model_loose_window(int port, double from_ns, double to_ns);
+void   mtsu_model_loose_close(int port, double to_ns);
+
+/* next word of one physical lane, in lane clock order */
+long long mtsu_model_lane_word(int port, int phys, int *valid);
+
+/* ==========================================================================
+ * Frames
+ * ========================================================================== */
+
+int    mtsu_model_frame_count(int port);
+int    mtsu_model_frame_len(int port, int index);
+int    mtsu_model_frame_flags(int port, int index);
+long long mtsu_model_frame_qword(int port, int index, int qword);
+double mtsu_model_frame_wire(int port, int index);
+int    mtsu_model_frame_lane(int port, int index);
+long long mtsu_model_frame_round(int port, int index);
+void   mtsu_model_frame_release(int port, int index);
+long long mtsu_model_round_now(int port);
+double mtsu_model_lane_time(int port, int phys);
+
+/* ==========================================================================
+ * Time of day
+ * ========================================================================== */
+
+void   mtsu_model_tod_anchor(double t_ns, long long sec, int ns, int frac,
+                             int epoch);
+void   mtsu_model_tod_step(int epoch, int neg, long long sec, int ns);
+void   mtsu_model_set_rate(double t_ns, long long rate);
+void   mtsu_model_set_port_offsets(int port, int epoch, int latency,
+                                   int asym);
+double mtsu_model_tod_error(double t_ns, long long sec, int ns, int frac,
+                            int epoch);
+double mtsu_model_stamp_error(int port, int index, long long sec, int ns,
+                              int frac, int epoch);
+double mtsu_model_expected_ns(int port, int index, int epoch);
+int    mtsu_model_pps_code(double t_ns, int epoch, int period, int step);
+double mtsu_model_tod_at(double t_ns, int epoch);
+
+/* ==========================================================================
+ * Servo
+ * ========================================================================== */
+
+/* Double-precision servo, stepped once per reference sample. The result
+ * gives the step to apply (zero for none) and the rate adjustment in ppb. */
+typedef struct {
+  double step_threshold_ns;
+  int    step_count;
+  double outlier_ns;
+  double kp;
+  double ki;
+  double rate_limit_ppb;
+} mtsu_servo_cfg_t;
+
+typedef struct {
+  double step_ns;
+  double rate_ppb;
+  int    rejected;
+} mtsu_servo_out_t;
+
+void   mtsu_servo_init(const mtsu_servo_cfg_t *cfg);
+mtsu_servo_out_t mtsu_servo_sample(double offset_ns, double interval_s);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif /* MTSU_MODEL_H */

@@ -1,0 +1,391 @@
+/* ==========================================================================
+ * mtsu_model_check.c : standalone receive-side check of the model
+ * ========================================================================== */
+
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mtsu_model.h"
+
+#define WORDS      48000
+#define BITS       (WORDS * 64)
+#define SLOT_BITS  (BITS / 5)
+#define MAX_BLOCKS (SLOT_BITS / 66)
+#define MAX_FRAMES 4096
+#define INTERVAL   512
+
+typedef struct {
+  int      lane;
+  int      offset;
+  int      blocks;
+  uint8_t  hdr[MAX_BLOCKS];
+  uint64_t payload[MAX_BLOCKS];
+  int      first_marker;
+} slot_t;
+
+typedef struct {
+  int      len;
+  uint8_t  data[2048];
+  double   wire;
+  int      lane;
+  int      err;
+  int      cancel;
+} rx_frame_t;
+
+static uint8_t    serial[4][BITS];
+static slot_t     slots[20];
+static rx_frame_t rx[MAX_FRAMES];
+static int        rx_count;
+static int        failures;
+
+static void fail(const char *what, int a, int b)
+{
+  if (failures < 20) {
+    printf("FAIL %s (%d, %d)\n", what, a, b);
+  }
+  failures++;
+}
+
+/* ==========================================================================
+ * Block lock and marker search
+ * ========================================================================== */
+
+static int slot_bit(int phys, int phase, long long m)
+{
+  return serial[phys][5 * m + phase];
+}
+
+static void slot_lock(int phys, int phase, slot_t *s)
+{
+  int o;
+  int i;
+  int b;
+
+  for (o = 0; o < 66; o++) {
+    int good = 1;
+    for (i = 300; i < 600 && good; i++) {
+      long long m = o + 66LL * i;
+      int h = slot_bit(phys, phase, m) | (slot_bit(phys, phase, m + 1) << 1);
+      good = h == 1 || h == 2;
+    }
+    if (good) {
+      break;
+    }
+  }
+  if (o == 66) {
+    fail("block lock", phys, phase);
+    return;
+  }
+  s->offset = o;
+  s->blocks = (SLOT_BITS - o) / 66;
+  for (i = 0; i < s->blocks; i++) {
+    long long m = o + 66LL * i;
+    s->hdr[i] = (uint8_t)(slot_bit(phys, phase, m) | (slot_bit(phys, phase, m + 1) << 1));
+    s->payload[i] = 0;
+    for (b = 0; b < 64; b++) {
+      s->payload[i] |= (uint64_t)slot_bit(phys, phase, m + 2 + b) << b;
+    }
+  }
+}
+
+static int marker_lane(const slot_t *s, int i)
+{
+  int k;
+  uint64_t p = s->payload[i];
+
+  if (s->hdr[i] != 1) {
+    return -1;
+  }
+  for (k = 0; k < 20; k++) {
+    uint64_t m = (uint64_t)mtsu_model_marker(k);
+    if ((p & 0xFFFFFF) == m && ((p >> 32) & 0xFFFFFF) == (~m & 0xFFFFFF)) {
+      return k;
+    }
+  }
+  return -1;
+}
+
+static uint8_t bip_block(uint8_t bip, uint8_t hdr, uint64_t payload)
+{
+  int i;
+
+  for (i = 0; i < 66; i++) {
+    int bit = i < 2 ? (hdr >> i) & 1 : (int)((payload >> (i - 2)) & 1);
+    if (bit) {
+      bip ^= (uint8_t)(1u << (i < 2 ? 3 + i : (i - 2) % 8));
+    }
+  }
+  return bip;
+}
+
+/* ==========================================================================
+ * Main
+ * ========================================================================== */
+
+int main(int argc, char **argv)
+{
+  int seed = argc > 1 ? atoi(argv[1]) : 1;
+  double ppm = argc > 2 ? atof(argv[2]) : 80.0;
+  int l;
+  int s;
+  int k;
+  int i;
+  int c;
+  slot_t *by_lane[20];
+  double period;
+  double ui;
+  uint64_t descr = 0;
+  int open = -1;
+  int round;
+  int rounds;
+  int markers_checked = 0;
+  int frames_matched = 0;
+  int model_index = 0;
+  double worst = 0.0;
+
+  mtsu_model_init(1, seed);
+  mtsu_model_set_interval(INTERVAL);
+  mtsu_model_set_ppm(0, ppm);
+  mtsu_model_random_assign(0);
+  mtsu_model_random_skew(0, 64);
+  mtsu_model_traffic(0, 1, 64, 600, 0, 3);
+  mtsu_model_directed(0, 64, 0, MTSU_DIR_ERR_AFTER_START);
+  mtsu_model_directed(0, 100, 1, MTSU_DIR_ERR_MID);
+  mtsu_model_directed(0, 64, 0, MTSU_DIR_TERM_EMPTY);
+  mtsu_model_directed(0, 72, 0, MTSU_DIR_LAST_LANE | MTSU_DIR_AFTER_MARKER);
+  mtsu_model_directed(0, 64, 0, 0);
+  mtsu_model_directed(0, 64, 0, 0);
+  period = mtsu_model_lane_period(0);
+  ui = period / 64.0;
+  printf("skew %.3f ns (%.2f blocks), period %.6f ns\n", mtsu_model_skew_ns(0),
+         mtsu_model_skew_ns(0) / 12.8, period);
+
+  /* lane words */
+  for (c = 0; c < WORDS; c++) {
+    for (l = 0; l < 4; l++) {
+      int valid;
+      uint64_t w = (uint64_t)mtsu_model_lane_word(0, l, &valid);
+      for (i = 0; i < 64; i++) {
+        serial[l][64 * c + i] = (uint8_t)((w >> i) & 1);
+      }
+    }
+  }
+
+  /* slots, block lock and lane identity */
+  for (k = 0; k < 20; k++) {
+    by_lane[k] = NULL;
+  }
+  for (l = 0; l < 4; l++) {
+    for (s = 0; s < 5; s++) {
+      slot_t *sl = &slots[5 * l + s];
+      slot_lock(l, s, sl);
+      sl->lane = -1;
+      sl->first_marker = -1;
+      for (i = 0; i < sl->blocks; i++) {
+        int id = marker_lane(sl, i);
+        if (id >= 0) {
+          if (sl->lane >= 0 && (sl->lane != id || (i - sl->first_marker) % INTERVAL != 0)) {
+            fail("marker spacing", 5 * l + s, i);
+          }
+          if (sl->lane < 0) {
+            sl->lane = id;
+            sl->first_marker = i;
+          }
+        }
+      }
+      if (sl->lane < 0 || by_lane[sl->lane] != NULL) {
+        fail("lane identity", 5 * l + s, sl->lane);
+        continue;
+      }
+      by_lane[sl->lane] = sl;
+    }
+  }
+  if (failures) {
+    printf("FAILED %d\n", failures);
+    return 1;
+  }
+
+  /* BIP of every marker after the first */
+  for (k = 0; k < 20; k++) {
+    slot_t *sl = by_lane[k];
+    uint8_t bip = 0;
+    for (i = sl->first_marker; i < sl->blocks; i++) {
+      if ((i - sl->first_marker) % INTERVAL == 0 && i > sl->first_marker) {
+        uint8_t bip3 = (uint8_t)(sl->payload[i] >> 24);
+        uint8_t bip7 = (uint8_t)(sl->payload[i] >> 56);
+        if (bip3 != bip || bip7 != (uint8_t)~bip) {
+          fail("BIP", k, i);
+        }
+        markers_checked++;
+        bip = 0;
+      }
+      bip = bip_block(bip, sl->hdr[i], sl->payload[i]);
+    }
+  }
+
+  /* rounds from the first marker of each lane */
+  rounds = MAX_BLOCKS;
+  for (k = 0; k < 20; k++) {
+    int left = by_lane[k]->blocks - by_lane[k]->first_marker;
+    rounds = left < rounds ? left : rounds;
+  }
+  for (round = 0; round < rounds; round++) {
+    double w = 1e30;
+
+    if (round % INTERVAL == 0) {
+      continue;
+    }
+    for (k = 0; k < 20; k++) {
+      slot_t *sl = by_lane[k];
+      int idx = sl->first_marker + round;
+      int phys = (int)(sl - slots) / 5;
+      int phase = (int)(sl - slots) % 5;
+      double n = 5.0 * (sl->offset + 66.0 * idx) + phase;
+      double t = mtsu_model_lane_phase(0, phys) + n * ui;
+      w = t < w ? t : w;
+    }
+    for (k = 0; k < 20; k++) {
+      slot_t *sl = by_lane[k];
+      int idx = sl->first_marker + round;
+      uint64_t in = sl->payload[idx];
+      uint64_t out = 0;
+      uint8_t bytes[8];
+      uint8_t type;
+
+      for (i = 0; i < 64; i++) {
+        uint64_t bit = ((in >> i) ^ (descr >> 38) ^ (descr >> 57)) & 1u;
+        out |= bit << i;
+        descr = ((descr << 1) | ((in >> i) & 1u)) & ((1ULL << 58) - 1);
+      }
+      for (i = 0; i < 8; i++) {
+        bytes[i] = (uint8_t)(out >> (8 * i));
+      }
+      if (round == 1) {
+        continue;
+      }
+      type = bytes[0];
+      if (sl->hdr[idx] == 2) {
+        if (open >= 0) {
+          memcpy(&rx[open].data[rx[open].len], bytes, 8);
+          rx[open].len += 8;
+        }
+      } else if (sl->hdr[idx] != 1) {
+        fail("sync header", k, idx);
+      } else if (type == 0x78) {
+        if (bytes[1] != 0x55 || bytes[7] != 0xD5) {
+          fail("preamble", k, idx);
+        }
+        if (open >= 0) {
+          fail("start inside frame", k, idx);
+        }
+        if (rx_count < MAX_FRAMES) {
+          open = rx_count++;
+          memset(&rx[open], 0, sizeof(rx[open]));
+          rx[open].wire = w + 0.64 * k;
+          rx[open].lane = k;
+        }
+      } else if (type == 0x1E) {
+        if (out >> 8 != 0 && open >= 0) {
+          if (rx[open].len == 0) {
+            rx[open].cancel = 1;
+          } else {
+            rx[open].err = 1;
+          }
+          open = -1;
+        }
+      } else {
+        int t;
+        static const uint8_t term[8] = { 0x87, 0x99, 0xAA, 0xB4, 0xCC, 0xD2, 0xE1, 0xFF };
+        for (t = 0; t < 8 && term[t] != type; t++) {
+        }
+        if (t == 8) {
+          fail("block type", type, idx);
+        } else if (open >= 0) {
+          memcpy(&rx[open].data[rx[open].len], &bytes[1], (size_t)t);
+          rx[open].len += t;
+          if (rx[open].len == 0) {
+            rx[open].cancel = 1;
+          }
+          open = -1;
+        }
+      }
+    }
+  }
+
+  /* compare with the model's frames */
+  for (i = 0; i < rx_count; i++) {
+    int flags;
+    int len;
+    double err;
+
+    if (i == rx_count - 1 && open == i) {
+      break;
+    }
+    while (model_index < mtsu_model_frame_count(0) &&
+           mtsu_model_frame_round(0, model_index) < 2) {
+      model_index++;
+    }
+    if (model_index >= mtsu_model_frame_count(0)) {
+      fail("extra frame", i, 0);
+      break;
+    }
+    flags = mtsu_model_frame_flags(0, model_index);
+    len = mtsu_model_frame_len(0, model_index);
+    if (((flags & MTSU_FR_CANCEL) != 0) != (rx[i].cancel != 0)) {
+      fail("cancel flag", i, model_index);
+    }
+    if (((flags & MTSU_FR_ERR) != 0) != (rx[i].err != 0)) {
+      fail("error flag", i, model_index);
+    }
+    if (!(flags & MTSU_FR_CANCEL)) {
+      int q;
+      if (rx[i].len != len) {
+        fail("length", rx[i].len, len);
+      }
+      for (q = 0; q < (len + 7) / 8; q++) {
+        uint64_t e = (uint64_t)mtsu_model_frame_qword(0, model_index, q);
+        int b;
+        for (b = 0; b < 8 && 8 * q + b < len; b++) {
+          if (rx[i].data[8 * q + b] != (uint8_t)(e >> (8 * b))) {
+            fail("data", i, 8 * q + b);
+          }
+        }
+      }
+    }
+    if (rx[i].lane != mtsu_model_frame_lane(0, model_index)) {
+      fail("start lane", i, model_index);
+    }
+    err = fabs(rx[i].wire - mtsu_model_frame_wire(0, model_index));
+    worst = err > worst ? err : worst;
+    if (err > 1e-6) {
+      fail("wire time", i, model_index);
+    }
+    frames_matched++;
+    model_index++;
+  }
+
+  /* time of day arithmetic */
+  mtsu_model_tod_anchor(100.0, 5, 999999990, 0, 7);
+  if (fabs(mtsu_model_tod_error(120.0, 6, 10, 0, 7)) > 1e-3) {
+    fail("tod rollover", 0, 0);
+  }
+  mtsu_model_tod_step(7, 1, 0, 500);
+  if (fabs(mtsu_model_tod_error(120.0, 5, 999999510, 0, 8)) > 1e-3) {
+    fail("tod step", 0, 0);
+  }
+  if (mtsu_model_pps_code(109.0, 7, 1000000000, 655) != (int)floor(1.0 * 65536 / 655)) {
+    fail("pps code", mtsu_model_pps_code(110.0, 7, 1000000000, 655), 0);
+  }
+
+  printf("markers %d, frames %d of %d, worst wire time %.3g ns\n", markers_checked,
+         frames_matched, mtsu_model_frame_count(0), worst);
+  if (failures || frames_matched < 100) {
+    printf("FAILED %d\n", failures);
+    return 1;
+  }
+  printf("PASSED\n");
+  return 0;
+}

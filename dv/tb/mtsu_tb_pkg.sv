@@ -1,0 +1,456 @@
+// ============================================================================
+// mtsu_tb_pkg.sv : testbench types, model imports and scoreboard
+// ============================================================================
+
+`timescale 1ns / 1fs
+
+package mtsu_tb_pkg;
+
+  import mtsu_pkg::*;
+
+  // ==========================================================================
+  // Model imports
+  // ==========================================================================
+
+  import "DPI-C" function void mtsu_model_init(input int ports, input int seed);
+  import "DPI-C" function void mtsu_model_set_marker(input int lane, input int m012);
+  import "DPI-C" function int mtsu_model_marker(input int lane);
+  import "DPI-C" function void mtsu_model_set_interval(input int interval);
+  import "DPI-C" function void mtsu_model_set_ppm(input int port, input real ppm);
+  import "DPI-C" function void mtsu_model_set_skew(input int port, input int lane, input int bits);
+  import "DPI-C" function void mtsu_model_random_skew(input int port, input int max_blocks);
+  import "DPI-C" function void mtsu_model_set_assign(input int port, input int lane,
+                                                     input int phys, input int slot);
+  import "DPI-C" function void mtsu_model_random_assign(input int port);
+  import "DPI-C" function void mtsu_model_set_phase(input int port, input int phys,
+                                                    input real phase_ns);
+  import "DPI-C" function real mtsu_model_lane_period(input int port);
+  import "DPI-C" function real mtsu_model_lane_phase(input int port, input int phys);
+  import "DPI-C" function real mtsu_model_skew_ns(input int port);
+  import "DPI-C" function real mtsu_model_round_time(input int port, input longint round);
+  import "DPI-C" function real mtsu_model_lane_time(input int port, input int phys);
+  import "DPI-C" function int mtsu_model_earliest_phys(input int port);
+  import "DPI-C" function int mtsu_model_deepest_lane(input int port);
+  import "DPI-C" function void mtsu_model_traffic(input int port, input int enable,
+                                                  input int min_len, input int max_len,
+                                                  input int min_gap, input int max_gap);
+  import "DPI-C" function void mtsu_model_directed(input int port, input int len,
+                                                   input int gap, input int options);
+  import "DPI-C" function void mtsu_model_set_max_len(input int port, input int max_len);
+  import "DPI-C" function void mtsu_model_marker_error(input int port, input int lane,
+                                                       input int bit_idx);
+  import "DPI-C" function void mtsu_model_bit_error(input int port, input int phys,
+                                                    input int count);
+  import "DPI-C" function void mtsu_model_lane_loss(input int port, input int phys,
+                                                    input int blocks);
+  import "DPI-C" function void mtsu_model_loose_window(input int port, input real from_ns,
+                                                       input real to_ns);
+  import "DPI-C" function void mtsu_model_loose_close(input int port, input real to_ns);
+  import "DPI-C" function longint mtsu_model_lane_word(input int port, input int phys,
+                                                       output int valid);
+  import "DPI-C" function int mtsu_model_frame_count(input int port);
+  import "DPI-C" function int mtsu_model_frame_len(input int port, input int index);
+  import "DPI-C" function int mtsu_model_frame_flags(input int port, input int index);
+  import "DPI-C" function longint mtsu_model_frame_qword(input int port, input int index,
+                                                         input int qword);
+  import "DPI-C" function real mtsu_model_frame_wire(input int port, input int index);
+  import "DPI-C" function int mtsu_model_frame_lane(input int port, input int index);
+  import "DPI-C" function void mtsu_model_frame_release(input int port, input int index);
+  import "DPI-C" function longint mtsu_model_round_now(input int port);
+  import "DPI-C" function void mtsu_model_tod_anchor(input real t_ns, input longint sec,
+                                                     input int ns, input int frac,
+                                                     input int epoch);
+  import "DPI-C" function void mtsu_model_tod_step(input int epoch, input int neg,
+                                                   input longint sec, input int ns);
+  import "DPI-C" function void mtsu_model_set_port_offsets(input int port, input int epoch,
+                                                           input int latency, input int asym);
+  import "DPI-C" function real mtsu_model_tod_error(input real t_ns, input longint sec,
+                                                    input int ns, input int frac,
+                                                    input int epoch);
+  import "DPI-C" function real mtsu_model_stamp_error(input int port, input int index,
+                                                      input longint sec, input int ns,
+                                                      input int frac, input int epoch);
+  import "DPI-C" function real mtsu_model_tod_at(input real t_ns, input int epoch);
+  import "DPI-C" function int mtsu_model_pps_code(input real t_ns, input int epoch,
+                                                  input int period, input int step);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam real CORE_PERIOD_NS = 1000.0 / 575.0;
+
+  localparam int FR_ERR    = 1;
+  localparam int FR_CANCEL = 2;
+  localparam int FR_TRUNC  = 4;
+  localparam int FR_LOOSE  = 8;
+
+  localparam int DIR_ERR_AFTER_START  = 1;
+  localparam int DIR_LOSS_AFTER_START = 2;
+  localparam int DIR_ERR_MID          = 4;
+  localparam int DIR_LAST_LANE        = 8;
+  localparam int DIR_AFTER_MARKER     = 16;
+  localparam int DIR_TERM_EMPTY       = 32;
+
+  // global page
+  localparam logic [15:0] R_ID              = 16'h000;
+  localparam logic [15:0] R_BUILD0          = 16'h008;
+  localparam logic [15:0] R_IRQ_STATUS      = 16'h010;
+  localparam logic [15:0] R_IRQ_MASK        = 16'h014;
+  localparam logic [15:0] R_LANE_LOCK       = 16'h020;
+  localparam logic [15:0] R_MARKER_INTERVAL = 16'h024;
+  localparam logic [15:0] R_RATE_LO         = 16'h040;
+  localparam logic [15:0] R_RATE_HI         = 16'h044;
+  localparam logic [15:0] R_REF_PERIOD      = 16'h054;
+  localparam logic [15:0] R_PPS_WIDTH       = 16'h058;
+  localparam logic [15:0] R_DELAY_STEP      = 16'h05C;
+  localparam logic [15:0] R_SNAP_NS         = 16'h070;
+  localparam logic [15:0] R_SNAP_FRAC_EPOCH = 16'h074;
+  localparam logic [15:0] R_SNAP_SEC_LO     = 16'h078;
+  localparam logic [15:0] R_SNAP_SEC_HI     = 16'h07C;
+  localparam logic [15:0] R_SNAP_TB_LO      = 16'h080;
+  localparam logic [15:0] R_SNAP_TB_HI      = 16'h084;
+  localparam logic [15:0] R_STEP_NS         = 16'h090;
+  localparam logic [15:0] R_STEP_SEC_LO     = 16'h094;
+  localparam logic [15:0] R_STEP_SEC_HI     = 16'h098;
+  localparam logic [15:0] R_STEP_CTRL       = 16'h09C;
+  localparam logic [15:0] R_MARKER_0        = 16'h100;
+
+  // port page, offsets from 0x1000 x (p + 1)
+  localparam logic [15:0] P_CTRL          = 16'h000;
+  localparam logic [15:0] P_MAX_LEN       = 16'h004;
+  localparam logic [15:0] P_LATENCY       = 16'h008;
+  localparam logic [15:0] P_ASYM          = 16'h00C;
+  localparam logic [15:0] P_STATUS        = 16'h020;
+  localparam logic [15:0] P_BLOCK_LOCK    = 16'h024;
+  localparam logic [15:0] P_MARKER_LOCK   = 16'h028;
+  localparam logic [15:0] P_SKEW_0        = 16'h040;
+  localparam logic [15:0] P_HDR_ERR_0     = 16'h100;
+  localparam logic [15:0] P_MISMATCH_0    = 16'h180;
+  localparam logic [15:0] P_GRAY_JUMP_0   = 16'h200;
+  localparam logic [15:0] P_FAULT_CNT     = 16'h240;
+  localparam logic [15:0] P_BLK_ERR_CNT   = 16'h244;
+  localparam logic [15:0] P_FRAME_CNT     = 16'h248;
+  localparam logic [15:0] P_FRAME_ERR_CNT = 16'h24C;
+  localparam logic [15:0] P_DROP_CNT      = 16'h250;
+  localparam logic [15:0] P_CANCEL_CNT    = 16'h254;
+  localparam logic [15:0] P_TRUNC_CNT     = 16'h258;
+  localparam logic [15:0] P_RESYNC_CNT    = 16'h25C;
+  localparam logic [15:0] P_PERR_CNT      = 16'h260;
+  localparam logic [15:0] P_STAMP_INV_CNT = 16'h264;
+
+  function automatic logic [15:0] port_reg(int port, logic [15:0] offset);
+    return 16'(16'h1000 * (port + 1)) + offset;
+  endfunction
+
+  // ==========================================================================
+  // Shared state
+  // ==========================================================================
+
+  int unsigned error_count;
+
+  function automatic void tb_error(string msg);
+    error_count++;
+    $display("%0t ERROR %s", $realtime, msg);
+  endfunction
+
+  typedef struct packed {
+    logic [AXIS_DATA_W-1:0] tdata;
+    logic [AXIS_KEEP_W-1:0] tkeep;
+    logic                   tlast;
+    tuser_t                 tuser;
+  } beat_t;
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  class mtsu_scoreboard;
+
+    int  port;
+    int  next;
+    bit  allow_drop;
+    bit  allow_err;
+    real settle_ns;
+    real bound_valid_ns;
+    real pair_bound_ns;
+
+    int  delivered;
+    int  count_base;
+    int  cancelled;
+    int  dropped;
+    int  loose_missing;
+    int  garbage;
+    int  garbage_clean;
+    int  err_frames;
+    int  trunc_frames;
+
+    int  measured;
+    int  within_400;
+    int  within_800;
+    int  n_valid;
+    int  n_degraded;
+    int  n_invalid;
+    real worst_ns;
+    real worst_valid_ns;
+    real sum_ns;
+    real sum_sq_ns;
+    real first_valid_after_ns;
+    real watch_from_ns;
+
+    bit      have_last;
+    int      last_epoch;
+    longint  last_sec;
+    int      last_ns;
+    int      last_frac;
+
+    function new(int port);
+      this.port = port;
+      next = 0;
+      allow_drop = 0;
+      allow_err = 0;
+      settle_ns = 1e18;
+      bound_valid_ns = 0.8;
+      pair_bound_ns = 5.0;
+      worst_ns = 0.0;
+      worst_valid_ns = 0.0;
+      first_valid_after_ns = -1.0;
+      watch_from_ns = 1e18;
+    endfunction
+
+    // prefix comparison of a delivered frame against model frame index
+    function automatic bit frame_matches(ref beat_t beats[$], int index, int len);
+      int want = mtsu_model_frame_len(port, index);
+      int n = (len < want) ? len : want;
+
+      if (n == 0 && want != 0) begin
+        return 0;
+      end
+      for (int q = 0; q < (n + 7) / 8; q++) begin
+        longint unsigned e = longint'(mtsu_model_frame_qword(port, index, q));
+        logic [63:0] got = beats[q / 4].tdata[64 * (q % 4) +: 64];
+        for (int b = 0; b < 8 && 8 * q + b < n; b++) begin
+          if (got[8 * b +: 8] !== e[8 * b +: 8]) begin
+            return 0;
+          end
+        end
+      end
+      return 1;
+    endfunction
+
+    function automatic void check_frame(ref beat_t beats[$]);
+      int     len = 0;
+      int     flags;
+      int     index;
+      bit     err;
+      bit     trunc;
+      tuser_t first;
+      real    error_ns;
+      string  id;
+      int     found;
+      int     strict;
+
+      // beat shape
+      first = beats[0].tuser;
+      err = beats[beats.size() - 1].tuser.err;
+      trunc = beats[beats.size() - 1].tuser.trunc;
+      foreach (beats[i]) begin
+        int keep = $countones(beats[i].tkeep);
+        bit last = (i == beats.size() - 1);
+
+        len += keep;
+        if (!last && beats[i].tkeep !== '1) begin
+          tb_error($sformatf("port %0d: TKEEP %h on a middle beat", port, beats[i].tkeep));
+        end
+        if (last && beats[i].tkeep !== AXIS_KEEP_W'((longint'(1) << keep) - 1) &&
+            beats[i].tkeep !== '1) begin
+          tb_error($sformatf("port %0d: TKEEP %h on the last beat", port, beats[i].tkeep));
+        end
+        if (beats[i].tlast !== last) begin
+          tb_error($sformatf("port %0d: TLAST on beat %0d", port, i));
+        end
+        if (i > 0 && beats[i].tuser[111:0] !== '0 && !last) begin
+          tb_error($sformatf("port %0d: TUSER not zero on beat %0d", port, i));
+        end
+        if (beats[i].tuser.rsvd !== '0) begin
+          tb_error($sformatf("port %0d: TUSER reserved bits set", port));
+        end
+      end
+
+      // next expected frame, skipping cancelled, lost and dropped frames
+      found = -1;
+      strict = -1;
+      for (int i = next; i < mtsu_model_frame_count(port); i++) begin
+        flags = mtsu_model_frame_flags(port, i);
+        if ((flags & FR_CANCEL) != 0) begin
+          continue;
+        end
+        if (frame_matches(beats, i, len)) begin
+          found = i;
+          break;
+        end
+        if (allow_err && err && len == mtsu_model_frame_len(port, i)) begin
+          $display("port %0d frame %0d: delivered with err and altered content", port, i);
+          found = i;
+          break;
+        end
+        if ((flags & FR_LOOSE) == 0 && !allow_drop) begin
+          strict = i;
+          break;
+        end
+      end
+      if (found < 0) begin
+        if (strict >= 0) begin
+          tb_error($sformatf("port %0d: frame %0d (%0d bytes, wire %.3f ns) does not match the delivered frame of %0d bytes",
+                             port, strict, mtsu_model_frame_len(port, strict),
+                             mtsu_model_frame_wire(port, strict), len));
+          for (int i = next; i <= strict; i++) begin
+            mtsu_model_frame_release(port, i);
+          end
+          next = strict + 1;
+        end else if (!err) begin
+          garbage_clean++;
+          tb_error($sformatf("port %0d: delivered frame of %0d bytes matches no frame sent and has no err",
+                             port, len));
+        end else begin
+          garbage++;
+        end
+        return;
+      end
+      for (int i = next; i < found; i++) begin
+        flags = mtsu_model_frame_flags(port, i);
+        if ((flags & FR_CANCEL) != 0) begin
+          cancelled++;
+        end else if ((flags & FR_LOOSE) != 0) begin
+          loose_missing++;
+        end else begin
+          dropped++;
+        end
+        mtsu_model_frame_release(port, i);
+      end
+      flags = mtsu_model_frame_flags(port, found);
+      next = found;
+      index = next;
+      next++;
+      delivered++;
+      id = $sformatf("port %0d frame %0d", port, index);
+
+      // length and flags
+      if (err) begin
+        err_frames++;
+      end
+      if (trunc) begin
+        trunc_frames++;
+      end
+      if ((flags & FR_LOOSE) != 0) begin
+        if (!err && len != mtsu_model_frame_len(port, index)) begin
+          tb_error($sformatf("%s: %0d bytes without err, expected %0d", id, len,
+                             mtsu_model_frame_len(port, index)));
+        end
+      end else begin
+        if (len != mtsu_model_frame_len(port, index)) begin
+          tb_error($sformatf("%s: %0d bytes, expected %0d", id, len,
+                             mtsu_model_frame_len(port, index)));
+        end
+        if (err != ((flags & FR_ERR) != 0) && !allow_err) begin
+          tb_error($sformatf("%s: err %0d, expected %0d", id, err, (flags & FR_ERR) != 0));
+        end
+        if (trunc != ((flags & FR_TRUNC) != 0)) begin
+          tb_error($sformatf("%s: trunc %0d, expected %0d", id, trunc, (flags & FR_TRUNC) != 0));
+        end
+      end
+
+      // stamp
+      error_ns = mtsu_model_stamp_error(port, index, longint'(first.sec), int'(first.ns),
+                                        int'(first.frac), int'(first.epoch));
+      case (first.status)
+        STAT_VALID: n_valid++;
+        STAT_DEGRADED: n_degraded++;
+        STAT_INVALID: n_invalid++;
+        default: tb_error($sformatf("%s: stamp status %0d", id, first.status));
+      endcase
+      if (first.status == STAT_VALID) begin
+        if ((error_ns < 0 ? -error_ns : error_ns) > bound_valid_ns) begin
+          tb_error($sformatf("%s: valid stamp off by %.3f ns (wire %.3f ns, epoch %0d)", id,
+                             error_ns, mtsu_model_frame_wire(port, index), first.epoch));
+        end
+        if ((error_ns < 0 ? -error_ns : error_ns) > worst_valid_ns) begin
+          worst_valid_ns = error_ns < 0 ? -error_ns : error_ns;
+        end
+        if (first_valid_after_ns < 0 && mtsu_model_frame_wire(port, index) > watch_from_ns) begin
+          first_valid_after_ns = mtsu_model_frame_wire(port, index);
+        end
+      end
+      if (first.status != STAT_INVALID && first.ns >= 30'd1_000_000_000) begin
+        tb_error($sformatf("%s: stamp nanoseconds %0d", id, first.ns));
+      end
+      if (mtsu_model_frame_wire(port, index) > settle_ns && (flags & FR_LOOSE) == 0 &&
+          first.status != STAT_INVALID && (error_ns < 0 ? -error_ns : error_ns) > pair_bound_ns) begin
+        tb_error($sformatf("%s: stamp off by %.3f ns, not the frame's own stamp", id, error_ns));
+      end
+      if (mtsu_model_frame_wire(port, index) > settle_ns && (flags & FR_LOOSE) == 0) begin
+        real a = error_ns < 0 ? -error_ns : error_ns;
+        measured++;
+        if (a <= 0.4) within_400++;
+        if (a <= 0.8) within_800++;
+        if (a > worst_ns) worst_ns = a;
+        sum_ns += error_ns;
+        sum_sq_ns += error_ns * error_ns;
+      end
+
+      // stamps within an epoch never decrease
+      if (first.status != STAT_INVALID) begin
+        if (have_last && int'(first.epoch) == last_epoch) begin
+          if ({first.sec, first.ns, first.frac} < {last_sec[47:0], last_ns[29:0], last_frac[15:0]}) begin
+            tb_error($sformatf("%s: stamp decreased within epoch %0d", id, first.epoch));
+          end
+        end
+        have_last = 1;
+        last_epoch = int'(first.epoch);
+        last_sec = longint'(first.sec);
+        last_ns = int'(first.ns);
+        last_frac = int'(first.frac);
+      end
+      mtsu_model_frame_release(port, index);
+    endfunction
+
+    // frames the model sent that never arrived
+    function automatic int outstanding();
+      int count = 0;
+
+      for (int i = next; i < mtsu_model_frame_count(port); i++) begin
+        int flags = mtsu_model_frame_flags(port, i);
+        if ((flags & (FR_CANCEL | FR_LOOSE)) == 0) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    function automatic void report();
+      $display("port %0d: delivered %0d, cancelled %0d, dropped %0d, lost in fault windows %0d, err %0d, trunc %0d, unmatched with err %0d",
+               port, delivered, cancelled, dropped, loose_missing, err_frames, trunc_frames, garbage);
+      $display("port %0d: stamps valid %0d, degraded %0d, invalid %0d, worst valid error %.3f ns",
+               port, n_valid, n_degraded, n_invalid, worst_valid_ns);
+      if (measured > 0) begin
+        $display("port %0d: measured %0d stamps, %.3f %% within 400 ps, %.3f %% within 800 ps, mean %.4f ns, rms %.4f ns, worst %.3f ns",
+                 port, measured, 100.0 * within_400 / measured, 100.0 * within_800 / measured,
+                 sum_ns / measured, $sqrt(sum_sq_ns / measured), worst_ns);
+      end
+    endfunction
+
+  endclass
+
+  // ==========================================================================
+  // Handles shared by the sinks and the tests
+  // ==========================================================================
+
+  localparam int READY_ALWAYS      = 0;
+  localparam int READY_RANDOM      = 1;
+  localparam int READY_ONE_IN_FOUR = 2;
+  localparam int READY_HOLD_LOW    = 3;
+
+  mtsu_scoreboard scoreboards[MAX_PORTS];
+  int             ready_mode[MAX_PORTS];
+
+endpackage
