@@ -56,10 +56,10 @@ built for synthesis.
 ----------------
 
 The cover points of the verification plan are counted from the logs of the
-passing top-level runs. A log line ``cover <point>: <count>`` is read for
-every point. Until the scoreboard prints those lines, the points in the
-following table are taken from the summary lines that it already prints,
-and the others count as missed.
+passing top-level runs. The scoreboard prints a line ``cover <point>:
+<count>`` for every point at the end of each test. The points in the
+following table are also counted from summary lines that the testbench
+prints.
 
 ============================ ===============================================
 Cover point                  Counted from
@@ -71,7 +71,6 @@ Parity error on a frame      Frames with err in the parity tests
 Degraded or invalid stamp    ``degraded`` and ``invalid`` stamp counts
 Port fault and realignment   Port faults with ``aligned 1`` (deskew_limit)
 Gray jump counted            Gray jumps after an injected fault
-Any other point              ``cover <point>: <count>`` lines only
 ============================ ===============================================
 
 2. Results

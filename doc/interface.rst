@@ -200,7 +200,10 @@ with ``err`` and ``trunc``, and the rest of it is discarded. A frame that
 ends before its first data byte (a start block followed by a terminate block
 without data, by an error block, or by a port fault) is cancelled. It never
 appears on the stream, and the cancel counter counts it. A parity error in
-the deskew or frame storage sets ``err`` on the frame it touched.
+the deskew or frame storage sets ``err`` on the frame it touched. A frame
+whose start block, or the block before it in the aggregate stream, is read
+with a parity error may be lost, because the descrambler carries the error
+into the next block. It is then counted only as a block error.
 
 Back-to-back 64-byte frames use 52 % of the output cycles, so they are all
 delivered with TREADY low one cycle in four. Frames of 65 to about 70 bytes

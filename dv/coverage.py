@@ -41,22 +41,14 @@ UNITS = [
 # Cover points read from the run logs
 # ----------------------------------------------------------------------------
 
-# Each point of the test plan is counted from what the passing top-level runs
-# print. A point with no pattern is not reported by the testbench and counts
-# as missed. A testbench line "cover <point>: <count>" is also read, so points
-# move off this table once the scoreboard prints them.
+# Each point of the test plan is counted from the testbench lines
+# "cover <point>: <count>". The points below were reported before those lines
+# existed and are also counted from the summary lines.
 COVER_PATTERNS = {
-    "Start on each PCS lane":     None,
-    "Each terminate type":        None,
-    "Last beat of 1 to 32 bytes": None,
-    "Start after terminate":      None,
-    "Start in a marker gap":      None,
     "Cancelled frame":            r"port \d+: delivered \d+, cancelled (\d+)",
     "Dropped frame":              r"port \d+: delivered .*, dropped (\d+)",
     "Truncated frame":            r"port \d+: delivered .*, trunc (\d+)",
     "Parity error on a frame":    r"parity errors counted, (\d+) frames with err",
-    "Stamp in a new epoch":       None,
-    "Stamp across a rollover":    None,
     "Degraded or invalid stamp":  r"stamps valid \d+, degraded (\d+), invalid (\d+)",
     "Port fault and realignment": r"port faults at depth \+ \d+: (\d+), aligned 1",
     "Gray jump counted":          r"(\d+) Gray jumps after an injected fault",
@@ -429,10 +421,6 @@ def main():
     for name in names:
         if counts[name]:
             state = "hit %d" % counts[name]
-        elif name in COVER_PATTERNS and COVER_PATTERNS[name] is None:
-            state = "MISSED (not reported by the testbench)"
-        elif name not in COVER_PATTERNS:
-            state = "MISSED (no count defined)"
         else:
             state = "MISSED"
         report.append("  %-30s %s" % (name, state))

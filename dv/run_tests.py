@@ -53,6 +53,7 @@ def unit_tests(path):
             "seed": seed,
             "plusargs": row[4:],
             "key": name,
+            "init": "2",
         })
     return tests
 
@@ -71,6 +72,11 @@ def top_tests(path, flists, model):
             "seed": seed,
             "plusargs": ["+TEST=" + name, "+SEED=" + seed] + row[4:],
             "key": "tb_top_p%s_d%s" % (ports, depth),
+            # The synchronized core reset reaches the units only at the first
+            # clock edge when its synchronizer starts at the reset value, so
+            # top-level runs start from zero here and from X in the
+            # four-state simulator.
+            "init": "0",
         })
     return tests
 
@@ -203,7 +209,7 @@ def main():
             slog = os.path.join(BUILD, "log", test["name"] + ".sim.log")
             if rc == 0:
                 vcmd = [binary, "+verilator+seed+" + test["seed"],
-                        "+verilator+rand+reset+2"] + test["plusargs"]
+                        "+verilator+rand+reset+" + test["init"]] + test["plusargs"]
                 if args.coverage:
                     vcmd.append("+verilator+coverage+file+" + os.path.join(
                         BUILD, "data", test["name"] + ".dat"))

@@ -100,6 +100,7 @@ typedef struct {
   int       frame_pos;
   int       frame_options;
   int       frame_gap;
+  int       last_term;
   int       deliver_max;
   directed_t directed[MAX_DIRECTED];
   int       directed_head;
@@ -391,6 +392,21 @@ double mtsu_model_round_time(int port, long long round)
   return round_time(port_of(port, __func__), round);
 }
 
+/* Wire time of the first marker of one PCS lane at or after t_ns, with the
+ * lane's skew as it stands. */
+double mtsu_model_next_marker_time(int port, int pcs_lane, double t_ns)
+{
+  const port_t *p = port_of(port, __func__);
+  double round_ns = 5.0 * BLOCK_BITS * p->period / 64.0;
+  long long r = (long long)floor((t_ns - p->phase[0]) / round_ns) - 2 * model_interval;
+
+  r = r < 0 ? 0 : (r / model_interval) * model_interval;
+  while (block_time(p, pcs_lane, r) < t_ns) {
+    r += model_interval;
+  }
+  return block_time(p, pcs_lane, r);
+}
+
 double mtsu_model_skew_ns(int port)
 {
   const port_t *p = port_of(port, __func__);
@@ -579,6 +595,12 @@ static void frame_new(port_t *p, int len, long long round, int lane, int options
   if (options & MTSU_DIR_LOSS_AFTER_START) {
     f->flags |= MTSU_FR_LOOSE;
   }
+  if (p->last_term) {
+    f->flags |= MTSU_FR_AFTER_TERM;
+  }
+  if (round % model_interval == 1) {
+    f->flags |= MTSU_FR_MARKER_GAP;
+  }
   p->frame_index = p->frame_count;
   p->frame_count++;
 }
@@ -602,7 +624,7 @@ static void loss_add(port_t *p, int phys, long long first, long long words)
   }
 }
 
-static block_t next_block(port_t *p, int port, long long round, int lane)
+static block_t aggregate_block(port_t *p, int port, long long round, int lane)
 {
   block_t b;
 
@@ -685,6 +707,22 @@ static block_t next_block(port_t *p, int port, long long round, int lane)
     loss_add(p, phys, (long long)(n / 64.0), p->loss_after_start_words);
   }
   return start_block();
+}
+
+/* Markers are removed before decoding, so a start keeps its terminate
+ * neighbour across a marker round. */
+static block_t next_block(port_t *p, int port, long long round, int lane)
+{
+  block_t b = aggregate_block(p, port, round, lane);
+  int i;
+
+  p->last_term = 0;
+  for (i = 0; i < 8; i++) {
+    if (b.hdr == HDR_CTRL && (b.payload & 0xFFu) == term_type[i]) {
+      p->last_term = 1;
+    }
+  }
+  return b;
 }
 
 static void round_generate(port_t *p, int port)
@@ -1062,20 +1100,33 @@ double mtsu_model_stamp_error(int port, int index, long long sec, int ns, int fr
                   mtsu_model_expected_ns(port, index, epoch));
 }
 
-int mtsu_model_pps_code(double t_ns, int epoch, int period, int step)
+double mtsu_model_rate_ns(void)
+{
+  return tod_ratio * 1000.0 / MTSU_MODEL_CORE_MHZ;
+}
+
+/* Interval from the time of day at t_ns to the next instant that lies offset
+ * ns past a whole multiple of the period, in (0, period]. */
+double mtsu_model_pps_rest(double t_ns, int epoch, int period, int offset)
 {
   int e = epoch & 0xFFFF;
   double ns = anchor.ns + epoch_ns[e] + (t_ns - anchor.t) * tod_ratio;
-  double rate = tod_ratio * 1000.0 / MTSU_MODEL_CORE_MHZ;
   double rest;
-  double code;
 
-  ns = fmod(ns, 1e9);
+  ns = fmod(ns - (double)offset, 1e9);
   if (ns < 0) {
     ns += 1e9;
   }
   rest = (double)period - fmod(ns, (double)period);
-  if (rest > rate || rest <= 0.0) {
+  return rest;
+}
+
+int mtsu_model_pps_code(double t_ns, int epoch, int period, int step)
+{
+  double rest = mtsu_model_pps_rest(t_ns, epoch, period, 0);
+  double code;
+
+  if (rest > mtsu_model_rate_ns() || rest <= 0.0) {
     return -1;
   }
   code = floor(rest * FRAC_PER_NS / (double)step);

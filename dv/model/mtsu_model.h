@@ -26,6 +26,8 @@ extern "C" {
 #define MTSU_FR_CANCEL         0x02
 #define MTSU_FR_TRUNC          0x04
 #define MTSU_FR_LOOSE          0x08
+#define MTSU_FR_AFTER_TERM     0x10
+#define MTSU_FR_MARKER_GAP     0x20
 
 /* directed frame options */
 #define MTSU_DIR_ERR_AFTER_START 0x01
@@ -56,6 +58,7 @@ double mtsu_model_lane_period(int port);
 double mtsu_model_lane_phase(int port, int phys);
 double mtsu_model_skew_ns(int port);
 double mtsu_model_round_time(int port, long long round);
+double mtsu_model_next_marker_time(int port, int pcs_lane, double t_ns);
 int    mtsu_model_earliest_phys(int port);
 int    mtsu_model_deepest_lane(int port);
 
@@ -106,6 +109,8 @@ double mtsu_model_tod_error(double t_ns, long long sec, int ns, int frac,
 double mtsu_model_stamp_error(int port, int index, long long sec, int ns,
                               int frac, int epoch);
 double mtsu_model_expected_ns(int port, int index, int epoch);
+double mtsu_model_rate_ns(void);
+double mtsu_model_pps_rest(double t_ns, int epoch, int period, int offset);
 int    mtsu_model_pps_code(double t_ns, int epoch, int period, int step);
 double mtsu_model_tod_at(double t_ns, int epoch);
 

@@ -17,6 +17,7 @@ module mtsu_tb_axil
 
   bit  busy;
   real last_ar_ns;
+  real last_aw_ns;
 
   initial begin
     req  = '0;
@@ -51,6 +52,9 @@ module mtsu_tb_axil
       @(negedge clk);
       aw_now = req.awvalid && rsp.awready === 1'b1;
       w_now = req.wvalid && rsp.wready === 1'b1;
+      if (aw_now) begin
+        last_aw_ns = $realtime - CORE_PERIOD_NS / 2.0;
+      end
       @(posedge clk);
       if (aw_now) begin
         aw_done = 1;

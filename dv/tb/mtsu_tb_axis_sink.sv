@@ -20,7 +20,7 @@ module mtsu_tb_axis_sink
   int unsigned    cycle;
   int unsigned    beat_count;
   int unsigned    valid_cycles;
-  int unsigned    since_reset;
+  int unsigned    rises_after_release;
   bit             seen_reset = 1'b0;
   axis_req_t      held;
   logic           held_valid;
@@ -47,6 +47,9 @@ module mtsu_tb_axis_sink
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       seen_reset = 1'b1;
+      rises_after_release = 0;
+    end else if (rises_after_release < 2) begin
+      rises_after_release++;
     end
   end
 
@@ -54,18 +57,15 @@ module mtsu_tb_axis_sink
     if (!seen_reset) begin
       // nothing to check before the first reset
     end else if (!rst_n) begin
-      since_reset = 0;
       beats.delete();
       held_valid = 1'b0;
       if (req.tvalid === 1'b1) begin
         tb_error($sformatf("port %0d: TVALID high in reset", PORT));
       end
     end else begin
-      if (since_reset < 8) begin
-        since_reset++;
-      end
-      if (req.tvalid === 1'b1 && since_reset <= 2) begin
-        tb_error($sformatf("port %0d: TVALID high %0d cycles after reset", PORT, since_reset));
+      if (req.tvalid === 1'b1 && rises_after_release < 2) begin
+        tb_error($sformatf("port %0d: TVALID high before the second rising edge after reset",
+                           PORT));
       end
 
       // TVALID and payload held while TREADY is low

@@ -28,6 +28,8 @@ package mtsu_tb_pkg;
   import "DPI-C" function real mtsu_model_lane_phase(input int port, input int phys);
   import "DPI-C" function real mtsu_model_skew_ns(input int port);
   import "DPI-C" function real mtsu_model_round_time(input int port, input longint round);
+  import "DPI-C" function real mtsu_model_next_marker_time(input int port, input int lane,
+                                                           input real t_ns);
   import "DPI-C" function real mtsu_model_lane_time(input int port, input int phys);
   import "DPI-C" function int mtsu_model_earliest_phys(input int port);
   import "DPI-C" function int mtsu_model_deepest_lane(input int port);
@@ -71,6 +73,9 @@ package mtsu_tb_pkg;
                                                       input longint sec, input int ns,
                                                       input int frac, input int epoch);
   import "DPI-C" function real mtsu_model_tod_at(input real t_ns, input int epoch);
+  import "DPI-C" function real mtsu_model_rate_ns();
+  import "DPI-C" function real mtsu_model_pps_rest(input real t_ns, input int epoch,
+                                                   input int period, input int offset);
   import "DPI-C" function int mtsu_model_pps_code(input real t_ns, input int epoch,
                                                   input int period, input int step);
 
@@ -84,6 +89,8 @@ package mtsu_tb_pkg;
   localparam int FR_CANCEL = 2;
   localparam int FR_TRUNC  = 4;
   localparam int FR_LOOSE  = 8;
+  localparam int FR_AFTER_TERM = 16;
+  localparam int FR_MARKER_GAP = 32;
 
   localparam int DIR_ERR_AFTER_START  = 1;
   localparam int DIR_LOSS_AFTER_START = 2;
@@ -198,6 +205,22 @@ package mtsu_tb_pkg;
     real first_valid_after_ns;
     real watch_from_ns;
 
+    // delivery window for frames that match nothing sent, and the wire time
+    // from which every stamp must be usable
+    bit  garbage_window;
+    real garbage_from_ns;
+    real garbage_to_ns;
+    real strict_from_ns;
+
+    // cover counts
+    int  start_lane[PCS_LANES];
+    int  term_kind[8];
+    int  last_beat[32];
+    int  after_term;
+    int  marker_gap;
+    int  new_epoch;
+    int  rollover;
+
     bit      have_last;
     int      last_epoch;
     longint  last_sec;
@@ -216,6 +239,8 @@ package mtsu_tb_pkg;
       worst_valid_ns = 0.0;
       first_valid_after_ns = -1.0;
       watch_from_ns = 1e18;
+      garbage_window = 0;
+      strict_from_ns = 1e18;
     endfunction
 
     // prefix comparison of a delivered frame against model frame index
@@ -289,10 +314,17 @@ package mtsu_tb_pkg;
           found = i;
           break;
         end
+        // An altered frame pairs by length only where its stamp fits too.
         if (allow_err && err && len == mtsu_model_frame_len(port, i)) begin
-          $display("port %0d frame %0d: delivered with err and altered content", port, i);
-          found = i;
-          break;
+          real candidate_ns;
+          candidate_ns = mtsu_model_stamp_error(port, i, longint'(first.sec), int'(first.ns),
+                                                int'(first.frac), int'(first.epoch));
+          if (first.status == STAT_INVALID ||
+              (candidate_ns < 0 ? -candidate_ns : candidate_ns) <= pair_bound_ns) begin
+            $display("port %0d frame %0d: delivered with err and altered content", port, i);
+            found = i;
+            break;
+          end
         end
         if ((flags & FR_LOOSE) == 0 && !allow_drop) begin
           strict = i;
@@ -300,7 +332,19 @@ package mtsu_tb_pkg;
         end
       end
       if (found < 0) begin
-        if (strict >= 0) begin
+        if (garbage_window && $realtime >= garbage_from_ns && $realtime <= garbage_to_ns) begin
+          if (err) begin
+            garbage++;
+          end else begin
+            garbage_clean++;
+          end
+          return;
+        end
+        if (garbage_window && err) begin
+          tb_error($sformatf("port %0d: frame of %0d bytes with err that matches no frame sent, delivered outside %.1f to %.1f ns",
+                             port, len, garbage_from_ns, garbage_to_ns));
+        end
+        if (strict >= 0) begin        end else if (strict >= 0) begin
           tb_error($sformatf("port %0d: frame %0d (%0d bytes, wire %.3f ns) does not match the delivered frame of %0d bytes",
                              port, strict, mtsu_model_frame_len(port, strict),
                              mtsu_model_frame_wire(port, strict), len));
@@ -360,9 +404,34 @@ package mtsu_tb_pkg;
         end
       end
 
+      // frame cover
+      if (!err && len == mtsu_model_frame_len(port, index)) begin
+        start_lane[mtsu_model_frame_lane(port, index)]++;
+        term_kind[len % 8]++;
+        last_beat[(len - 1) % 32]++;
+        if ((flags & FR_AFTER_TERM) != 0) begin
+          after_term++;
+        end
+        if ((flags & FR_MARKER_GAP) != 0) begin
+          marker_gap++;
+        end
+      end
+
       // stamp
       error_ns = mtsu_model_stamp_error(port, index, longint'(first.sec), int'(first.ns),
                                         int'(first.frac), int'(first.epoch));
+      if (mtsu_model_frame_wire(port, index) > strict_from_ns && first.status == STAT_INVALID) begin
+        tb_error($sformatf("%s: stamp invalid after recovery (wire %.3f ns)", id,
+                           mtsu_model_frame_wire(port, index)));
+      end
+      if (first.status != STAT_INVALID && have_last &&
+          (error_ns < 0 ? -error_ns : error_ns) <= pair_bound_ns) begin
+        if (int'(first.epoch) != last_epoch) begin
+          new_epoch++;
+        end else if (longint'(first.sec) != last_sec) begin
+          rollover++;
+        end
+      end
       case (first.status)
         STAT_VALID: n_valid++;
         STAT_DEGRADED: n_degraded++;
@@ -452,5 +521,52 @@ package mtsu_tb_pkg;
 
   mtsu_scoreboard scoreboards[MAX_PORTS];
   int             ready_mode[MAX_PORTS];
+
+  // ==========================================================================
+  // Cover report
+  // ==========================================================================
+
+  function automatic void report_bins(string name, string unit, int counts[$]);
+    int least = counts[0];
+    int hit = 0;
+
+    foreach (counts[i]) begin
+      if (counts[i] < least) least = counts[i];
+      if (counts[i] != 0) hit++;
+    end
+    $display("cover %s: %0d (%0d of %0d %s)", name, least, hit, counts.size(), unit);
+  endfunction
+
+  // A point made of bins reports its least-hit bin, so it counts only once
+  // every bin is reached.
+  function automatic void report_cover(int ports);
+    int lanes[$];
+    int terms[$];
+    int beats[$];
+    int after_term = 0;
+    int marker_gap = 0;
+    int new_epoch = 0;
+    int rollover = 0;
+
+    for (int i = 0; i < PCS_LANES; i++) lanes.push_back(0);
+    for (int i = 0; i < 8; i++) terms.push_back(0);
+    for (int i = 0; i < 32; i++) beats.push_back(0);
+    for (int p = 0; p < ports; p++) begin
+      for (int i = 0; i < PCS_LANES; i++) lanes[i] += scoreboards[p].start_lane[i];
+      for (int i = 0; i < 8; i++) terms[i] += scoreboards[p].term_kind[i];
+      for (int i = 0; i < 32; i++) beats[i] += scoreboards[p].last_beat[i];
+      after_term += scoreboards[p].after_term;
+      marker_gap += scoreboards[p].marker_gap;
+      new_epoch += scoreboards[p].new_epoch;
+      rollover += scoreboards[p].rollover;
+    end
+    report_bins("Start on each PCS lane", "lanes", lanes);
+    report_bins("Each terminate type", "types", terms);
+    report_bins("Last beat of 1 to 32 bytes", "sizes", beats);
+    $display("cover Start after terminate: %0d", after_term);
+    $display("cover Start in a marker gap: %0d", marker_gap);
+    $display("cover Stamp in a new epoch: %0d", new_epoch);
+    $display("cover Stamp across a rollover: %0d", rollover);
+  endfunction
 
 endpackage

@@ -237,16 +237,48 @@
     drain(50000.0);
   endtask
 
-  // A whole-block slip keeps block lock, so only marker positions show it.
+  // A whole-block slip keeps block lock, so the PCS sees it only at the
+  // slipped lane's next marker position, where it must fault the port.
   task automatic test_block_slip();
+    real t_slip;
+    real t_marker;
+    real recovery;
+    int  faults;
+
     exact_skew = DESKEW / 2;
     set_ready(READY_RANDOM);
     bring_up();
     traffic_all(1, 64, 512, 1, 3);
+    settle();
     #20000.0;
-    loose_around(0, $realtime, $realtime + 1e9);
+
+    // slip PCS lane 5 (physical lane 1) by 5 blocks
+    t_slip = mtsu_model_lane_time(0, 1);
+    t_marker = mtsu_model_next_marker_time(0, 5, t_slip);
     mtsu_model_set_skew(0, 5, (DESKEW / 2 + 5) * 66);
-    #(8.0 * interval_ns());
+    loose_around(0, t_slip, t_slip + 1e9);
+    scoreboards[0].garbage_window = 1'b1;
+    scoreboards[0].garbage_from_ns = t_slip;
+    scoreboards[0].garbage_to_ns = t_marker + 12.8 * real'(DESKEW) + 3000.0;
+    $display("%0t PCS lane 5 of port 0 slipped at %.1f ns, next marker position %.1f ns",
+             $realtime, t_slip, t_marker);
+
+    // fault, realignment and valid stamps again
+    #(t_marker + 2000.0 - $realtime);
+    read_port(0, P_FAULT_CNT, faults);
+    $display("port faults after the slip: %0d", faults);
+    if (faults == 0) begin
+      tb_error("no port fault at the slipped lane's marker position");
+    end
+    wait_aligned(0, 4.0 * interval_ns());
+    wait_valid_after(0, $realtime, 4.0 * interval_ns(), recovery);
+    mtsu_model_loose_close(0, scoreboards[0].first_valid_after_ns);
+    scoreboards[0].strict_from_ns = scoreboards[0].first_valid_after_ns;
+    $display("port 0 realigned, valid stamps from %.1f ns (%.2f us after the marker position), %0d frames matched nothing sent",
+             scoreboards[0].first_valid_after_ns,
+             (scoreboards[0].first_valid_after_ns - t_marker) / 1000.0,
+             scoreboards[0].garbage + scoreboards[0].garbage_clean);
+    #(3.0 * interval_ns());
     drain(50000.0);
   endtask
 
@@ -433,7 +465,9 @@
     lane = mtsu_model_earliest_phys(0);
     round = (mtsu_model_round_now(0) / longint'(interval) + 1) * longint'(interval);
     t_marker = mtsu_model_round_time(0, round);
-    #(t_marker + 40.0 - $realtime);
+
+    // The flip waits until the earliest lane's marker is in its ring.
+    #(t_marker + 400.0 - $realtime);
     loose_around(0, t_marker, t_marker + 3.0 * interval_ns());
     for (int a = 0; a < `MTSU_DESKEW_RAM_DEPTH; a++) begin
       case (lane)
@@ -571,6 +605,7 @@
     real   t0;
     real   rise_tod;
     real   fall_tod;
+    real   fall_rest;
 
     set_ready(READY_RANDOM);
     bring_up();
@@ -601,9 +636,11 @@
     end
     fall_tod = mtsu_model_tod_at(pps_fall_ns, last_snap.epoch);
     fall_tod = fall_tod - 1e9 * $floor(fall_tod / 1e9);
-    $display("pps_out fell %.3f ns after the tick", fall_tod);
-    if (pps_out === 1'b1 || fall_tod < 100000.0 || fall_tod > 100000.0 + 1.75) begin
-      tb_error("pps_out did not fall on the first edge past the PPS width");
+    fall_rest = mtsu_model_pps_rest(pps_fall_ns, last_snap.epoch, 1_000_000_000, 100_000);
+    $display("pps_out fell %.3f ns after the tick, %.3f ns before the tick plus the width",
+             fall_tod, fall_rest);
+    if (pps_out === 1'b1 || fall_rest <= 0.0 || fall_rest > mtsu_model_rate_ns()) begin
+      tb_error("pps_out did not fall on the last edge before the tick plus the PPS width");
     end
     drain(50000.0);
   endtask
@@ -611,6 +648,17 @@
   // ==========================================================================
   // Resets
   // ==========================================================================
+
+  // Released at a falling edge, the first cycle that may accept opens at the
+  // second rising edge, 1.5 cycles later.
+  function automatic void check_first_cycle(input string kind, input real after_ns);
+    real cycles = after_ns / CORE_PERIOD_NS;
+
+    if (cycles < 1.49 || cycles > 1.51) begin
+      tb_error($sformatf("%s presented in reset accepted in the cycle opened %.2f cycles after the release, not 1.5",
+                         kind, cycles));
+    end
+  endfunction
 
   task automatic test_reset_core();
     logic [31:0] data;
@@ -642,10 +690,12 @@
       u_axil.write(R_IRQ_MASK, 32'h5, resp);
     join
     reg_read(R_IRQ_MASK, data);
-    $display("write presented in reset responded %0d, IRQ_MASK reads %h", resp, data);
+    $display("write presented in reset accepted %.2f cycles after the release, responded %0d, IRQ_MASK reads %h",
+             (u_axil.last_aw_ns - t_release) / CORE_PERIOD_NS, resp, data);
     if (resp != 2'b00 || data != 32'h5) begin
       tb_error("write in the first cycle after core reset did not take effect");
     end
+    check_first_cycle("write", u_axil.last_aw_ns - t_release);
 
     // read presented in reset
     #0.37;
@@ -659,15 +709,12 @@
       end
       u_axil.read(R_IRQ_MASK, data, resp);
     join
-    $display("read presented in reset accepted %0d cycles after the release, data %h",
-             int'((u_axil.last_ar_ns - t_release) / CORE_PERIOD_NS + 0.5), data);
+    $display("read presented in reset accepted %.2f cycles after the release, data %h",
+             (u_axil.last_ar_ns - t_release) / CORE_PERIOD_NS, data);
     if (data != 32'h0 || resp != 2'b00) begin
       tb_error($sformatf("first read after core reset returned %h, response %0d", data, resp));
     end
-    if (u_axil.last_ar_ns - t_release < 2.0 * CORE_PERIOD_NS) begin
-      tb_error($sformatf("read accepted in the cycle opened %.2f core cycles after the core reset release",
-                         (u_axil.last_ar_ns - t_release) / CORE_PERIOD_NS));
-    end
+    check_first_cycle("read", u_axil.last_ar_ns - t_release);
     reset_release_ns = t_release;
     have_last_snap = 1'b0;
     check_start = 1'b1;

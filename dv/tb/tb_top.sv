@@ -41,8 +41,10 @@ module tb_top
   logic [7:0]                             pps_code_out;
   logic                                   irq;
 
-  logic                                   pma_go;
-  logic [NPORTS-1:0][LANES-1:0]           lane_stop;
+  // Initialized at declaration, before any process starts, so the lane
+  // drivers never see a random start from the initial state.
+  logic                                   pma_go = 1'b0;
+  logic [NPORTS-1:0][LANES-1:0]           lane_stop = '0;
 
   string                                  test_name;
   int                                     seed;
@@ -239,8 +241,15 @@ module tb_top
     start_cycles = (s.t_ns - reset_release_ns) / CORE_PERIOD_NS -
                    real'(s.tbase) / 65536.0 / CORE_PERIOD_NS;
     $display("time base started %.2f core cycles after the core reset release", start_cycles);
-    if (check_start && (start_cycles > 4.0 || start_cycles < 0.0)) begin
-      tb_error("time base did not start from zero at the core reset release");
+    if (check_start && (start_cycles > 32.0 || start_cycles < 0.0)) begin
+      tb_error("time base did not start within 32 core cycles of the core reset release");
+    end
+
+    // no step since the reset, so the two scales still coincide
+    if (check_start && ((s.sec * 64'd1_000_000_000 + 64'(s.ns)) * 64'd65536 + 64'(s.frac)) !=
+        64'(s.tbase)) begin
+      tb_error($sformatf("time of day %0d s %0d ns %0d frac differs from time base %h after reset",
+                         s.sec, s.ns, s.frac, s.tbase));
     end
     last_snap = s;
     have_last_snap = 1'b1;
@@ -384,6 +393,31 @@ module tb_top
       pps_fall_ns = $realtime - CORE_PERIOD_NS / 2.0;
     end
     pps_q = pps_out;
+  end
+
+  // ==========================================================================
+  // Ready signals around the core reset
+  // ==========================================================================
+
+  // Rising edges seen since the release of the core reset, counted to two.
+  int  rises_after_release;
+  bit  core_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      core_reset_seen = 1'b1;
+      rises_after_release = 0;
+    end else if (rises_after_release < 2) begin
+      rises_after_release++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (core_reset_seen && (rst_n !== 1'b1 || rises_after_release < 2) &&
+        (axil_rsp.awready !== 1'b0 || axil_rsp.wready !== 1'b0 || axil_rsp.arready !== 1'b0)) begin
+      tb_error($sformatf("AWREADY %b WREADY %b ARREADY %b before the second rising edge after the core reset",
+                         axil_rsp.awready, axil_rsp.wready, axil_rsp.arready));
+    end
   end
 
   // ==========================================================================
@@ -628,6 +662,7 @@ module tb_top
     for (int p = 0; p < NPORTS; p++) begin
       scoreboards[p].report();
     end
+    report_cover(NPORTS);
     $display("time of day snapshots checked: %0d", snapshots_checked);
     if (error_count != 0) begin
       $fatal(1, "TEST FAILED: %s, %0d errors", test_name, error_count);
