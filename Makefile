@@ -12,7 +12,7 @@ SOURCES := -f rtl/mtsu.f syn/mtsu_build.sv
 
 .PHONY: ci lint test elab clean
 
-ci: lint test elab
+ci: lint test elab formal mutants coverage
 
 # ----------------------------------------------------------------------------
 # Lint of every shipped build

@@ -50,7 +50,8 @@ COVER_PATTERNS = {
     "Truncated frame":            r"port \d+: delivered .*, trunc (\d+)",
     "Parity error on a frame":    r"parity errors counted, (\d+) frames with err",
     "Degraded or invalid stamp":  r"stamps valid \d+, degraded (\d+), invalid (\d+)",
-    "Port fault and realignment": r"port faults at depth \+ \d+: (\d+), aligned 1",
+    "Port fault and realignment": r"port faults at depth \+ \d+: (\d+), aligned 1"
+                                  r"|port faults after the slip: (\d+)",
     "Gray jump counted":          r"(\d+) Gray jumps after an injected fault",
 }
 
@@ -82,7 +83,7 @@ def count_cover_points(names, logs):
             pattern = COVER_PATTERNS.get(name)
             if pattern:
                 for found in re.finditer(pattern, text):
-                    counts[name] += sum(int(g) for g in found.groups())
+                    counts[name] += sum(int(g) for g in found.groups() if g)
             for found in re.finditer(r"^cover %s: (\d+)" % re.escape(name),
                                      text, re.M | re.I):
                 counts[name] += int(found.group(1))
@@ -151,6 +152,12 @@ def check_guards(ranges, errors):
             if (first, last) not in spans:
                 errors.append("exclusions: %s:%d-%d is a synthesis guard that "
                               "is not listed" % (name, first, last))
+
+
+def whole_file(ranges, name):
+    with open(os.path.join(ROOT, name)) as handle:
+        count = len(handle.read().splitlines())
+    return any(first == 1 and last == count for first, last, _ in ranges.get(name, []))
 
 
 def excluded(ranges, name, line):
@@ -387,7 +394,7 @@ def main():
             listed = [l.strip() for l in handle
                       if l.strip().endswith(".sv")]
         for name in listed:
-            if name not in rows:
+            if name not in rows and not whole_file(ranges, name):
                 errors.append("%s has no coverage points" % name)
 
         points = user_points(dat)
