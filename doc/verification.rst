@@ -362,3 +362,37 @@ scoreboard, which paired a frame that ended with ``err`` with a later frame of
 the same length. An altered frame now pairs only where its stamp also fits,
 and the parity errors are injected once the earliest lane's marker is in its
 ring, so that the marker round itself carries one.
+
+8. Planned tests
+================
+
+Reference capture and the servo are not built, so their tests are planned
+but not written. Each follows a rule of the interface specification,
+section 8. The following table lists them.
+
+========================= ===================================================
+Test                      Stimulus and expected result
+========================= ===================================================
+servo_convergence         From a 20 us offset and 50 ppm frequency error, a
+                          1 us step threshold and 2 ns of reference noise,
+                          one step and then an error under 5 ns within 20
+                          updates, with no second step
+servo_step_after_lock     Converged at 50 ppm, the reference phase moves by
+                          20 us. One step, the frequency term stays at
+                          50 ppm, and no second step follows
+servo_holdover_step       Holdover with a 50 ppm frequency term, then a 3 us
+                          offset. One step and no second one
+servo_source_switch       PPS selected and dead, the servo in holdover. A
+                          write selecting the mailbox applies at once, and
+                          mailbox offsets steer the clock
+pps_phase_jump            The reference phase jumps. The anchor moves after
+                          K consistent pulses and the servo leaves holdover
+pps_near_edge             PPS edges within 200 ps of a core edge, with a
+                          random one-cycle synchronizer delay in the model.
+                          Every captured time within one TDC step
+mailbox_sequence          A host restart from sequence 1 and a skipped
+                          number. Each is rejected once and counted, and the
+                          next write in sequence is accepted
+servo_interval_range      The update interval across its range, with a
+                          reference period of at least 100 us
+========================= ===================================================
