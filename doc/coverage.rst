@@ -39,7 +39,8 @@ The target fails on any of the following:
 - a cover point of the verification plan not hit by a passing top-level run
 - a run that wrote no coverage data (a failed build, a timeout or an abort)
 - no passing unit run or no passing top-level run
-- a file of ``rtl/mtsu.f`` with no coverage points
+- a file of ``rtl/mtsu.f`` with no coverage points, unless it is excluded
+  whole
 - a synthesis guard in a file with exclusions that is not listed exactly,
   which catches exclusions left behind when the file is edited
 
@@ -47,10 +48,12 @@ The target fails on any of the following:
 --------------
 
 ``dv/coverage_exclusions.txt`` lists excluded ranges as ``file:first-last``
-with a reason. Only the ``ifndef SYNTHESIS`` blocks are excluded at present.
-They hold the assertions with their checker state and, in
-``mtsu_ram_1r1w``, the parity injection hook ``flip_bit``. Nothing in them is
-built for synthesis.
+with a reason. The ``ifndef SYNTHESIS`` blocks are excluded. They hold the
+assertions with their checker state and, in ``mtsu_ram_1r1w``, the parity
+injection hook ``flip_bit``. Nothing in them is built for synthesis. Three
+files are excluded whole, because the simulator counts no line in them:
+``mtsu_pkg`` (declarations and constant functions), ``mtsu_top`` (instances
+and wiring) and ``mtsu_clk_gate`` (not instantiated in this release).
 
 1.4 Cover points
 ----------------
@@ -69,57 +72,50 @@ Dropped frame                ``dropped`` in the port summary
 Truncated frame              ``trunc`` in the port summary
 Parity error on a frame      Frames with err in the parity tests
 Degraded or invalid stamp    ``degraded`` and ``invalid`` stamp counts
-Port fault and realignment   Port faults with ``aligned 1`` (deskew_limit)
+Port fault and realignment   Port faults with ``aligned 1`` (deskew_limit),
+                             and port faults after a slip (block_slip)
 Gray jump counted            Gray jumps after an injected fault
 ============================ ===============================================
 
 2. Results
 ==========
 
-The following table gives the figures of ``make coverage`` on the current
-tree. All 12 unit runs passed. All 37 top-level runs stopped at 2 us on the
-assertion ``a_waddr_range`` of the deskew bank RAM under Verilator and left
-no data, so the top-level files (``mtsu_port``, ``mtsu_top``,
-``mtsu_clk_gate``) have no figures and ``mtsu_frame_out`` has none outside
-its assertions. The figures are therefore those of the unit testbenches
-alone.
+The following table gives the figures of ``make coverage`` from a clean
+clone, as CI runs it. All 49 runs passed (12 unit runs and 37 top-level
+runs), and every one left coverage data. The run took 15 min 32 s of wall
+time for the whole of ``make ci`` on 8 jobs, of which the coverage builds
+and runs took about 6 minutes.
 
 ==================== ======= ======= ======= ======= ======= =======
 Unit                 Lines   Hit     %       Branch  Hit     %
 ==================== ======= ======= ======= ======= ======= =======
-Lane front end         169     169   100.0      58      58   100.0
-Marker lock            142     142   100.0      42      42   100.0
-Deskew buffers         277     277   100.0     235     235   100.0
-Decoder                213     213   100.0      84      84   100.0
-Lane tracker           259     255    98.5      53      52    98.1
-Stamp calculator       455     453    99.6     146     146   100.0
-Time of day            450     444    98.7      92      91    98.9
-Frame output           335     335   100.0     127     125    98.4
-Registers              311     304    97.7      71      68    95.8
-Shared blocks           55      55   100.0      48      48   100.0
-Top level              n/a     n/a     n/a     n/a     n/a     n/a
-RTL total             2666    2647    99.3     956     949    99.3
+Lane front end         169     169   100.0     198     198   100.0
+Marker lock            142     142   100.0     162     162   100.0
+Deskew buffers         277     277   100.0     325     325   100.0
+Decoder                213     213   100.0     254     254   100.0
+Lane tracker           259     255    98.5     287     282    98.3
+Stamp calculator       455     453    99.6     516     514    99.6
+Time of day            450     444    98.7     498     491    98.6
+Frame output           335     335   100.0     400     399    99.8
+Registers              311     304    97.7     344     336    97.7
+Shared blocks           55      55   100.0      68      68   100.0
+Top level                9       9   100.0      10      10   100.0
+RTL total             2675    2656    99.3    3062    3039    99.2
 ==================== ======= ======= ======= ======= ======= =======
 
 The following table gives the files below 100 %.
 
-======================== ======= ===========================================
-File                     Lines   Branches
-======================== ======= ===========================================
-``mtsu_lane_tracker``    98.5 %  98.1 % (unreachable ``default`` and a
-                                 carry case of the phase step)
-``mtsu_stamp_offsets``   98.8 %  100.0 %
-``mtsu_tod``             99.6 %  100.0 %
-``mtsu_tod_pps``         97.1 %  97.4 %
-``mtsu_frame_writer``    100.0 % 97.5 %
-``mtsu_regs_global``     96.1 %  91.7 %
-======================== ======= ===========================================
+========================= ======= ========
+File                      Lines   Branches
+========================= ======= ========
+``mtsu_lane_tracker``     98.5 %  98.3 %
+``mtsu_stamp_offsets``    98.8 %  98.9 %
+``mtsu_tod``              99.6 %  99.7 %
+``mtsu_tod_pps``          97.1 %  96.9 %
+``mtsu_frame_writer``     100.0 % 99.6 %
+``mtsu_regs_global``      96.1 %  96.0 %
+========================= ======= ========
 
-The target failed. The line and branch totals pass, but no top-level run
-passed, so none of the 14 cover points was hit, and 7 of them (start on each
-PCS lane, each terminate type, last beat of 1 to 32 bytes, start after
-terminate, start in a marker gap, stamp in a new epoch, stamp across a
-rollover) are not yet printed by the testbench. The whole run took 11 min
-15 s of wall time from clean on 8 jobs with the machine shared, most of it
-in the five ``tb_top`` builds. The top-level tests themselves were not
-timed, because each stopped within 0.3 s.
+All 14 cover points of the test plan were hit, the rarest being a stamp
+across a seconds rollover and a port fault with realignment (once each).
+The target passed.

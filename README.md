@@ -67,7 +67,7 @@ are in `doc/verification.rst`, `doc/coverage.rst`, `doc/formal.rst`,
 | Lane fault recovery, one physical lane lost for 1,000 blocks, also at +100 ppm | valid stamps within two marker intervals (26.2 us at 1,024 blocks) | 7.4 us | `make test` (`lane_fault_recovery`) |
 | Servo convergence | one step, then under 5 ns within 20 updates | not measured, the servo is not built | none |
 | Tests, unit and top level, in both simulators | all pass | 98 passed, 0 failed (12 unit and 37 top-level runs, each in both) | `make test` |
-| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 99.3 % of lines (2,664 of 2,683) and 99.3 % of branches (3,049 of 3,072), all 14 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 99.3 % of lines (2,656 of 2,675) and 99.2 % of branches (3,039 of 3,062), all 14 cover points hit | `make coverage` |
 | Unit proofs | all proved | 5 of 5 proved, unbounded (k-induction to depth 16 for the dual-clock FIFO) | `make formal` |
 | Mutants, 30 one-line RTL faults | every one killed or proved equivalent | 30 killed | `make mutants` |
 | Setup slack per unit at 575 MHz, ASAP7 slow corner, ideal clocks | 0 ps or more | 7 of 9 units met, lane tracker -26 ps, frame output -2 ps | `make synth-units` |
