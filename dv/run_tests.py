@@ -47,6 +47,7 @@ def unit_tests(path):
         name, top, flist, seed = row[:4]
         tests.append({
             "name": name,
+            "base": name,
             "top": top,
             "flists": [flist],
             "params": [],
@@ -65,6 +66,7 @@ def top_tests(path, flists, model):
         params = ["NPORTS=" + ports, "DESKEW=" + depth]
         tests.append({
             "name": "%s_p%s_d%s_s%s" % (name, ports, depth, seed),
+            "base": name,
             "top": "tb_top",
             "flists": flists,
             "sources": model,
@@ -112,7 +114,9 @@ def absolute_list(flists, path):
                 line = line.strip()
                 if not line or line.startswith("//") or line.startswith("#"):
                     continue
-                if line.startswith("+") or line.startswith("-"):
+                if line.startswith("+incdir+"):
+                    lines.append("+incdir+" + os.path.join(ROOT, line[8:]))
+                elif line.startswith("+") or line.startswith("-"):
                     lines.append(line)
                 else:
                     lines.append(os.path.join(ROOT, line))
@@ -231,7 +235,7 @@ def main():
             else:
                 ok, rc, secs = fut.result()
             name = test["name"]
-            base = name.split("_p")[0] if test["top"] == "tb_top" else name
+            base = test["base"]
             tag = "PASS" if ok else "FAIL"
             if not ok and (name in known or base in known):
                 tag = "KNOWN"
