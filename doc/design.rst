@@ -181,6 +181,72 @@ takes the time-of-day bus, each port's status (``port_stat_t``) and each
 port's event pulses (``port_evt_t``), which it counts. Lane settings are
 driven in the core domain and crossed by the lane front end.
 
+3.9 Reference capture to servo
+------------------------------
+
+``mtsu_ref_capture`` offers one sample channel per source, each a
+valid and ready pair with a ``ref_sample_t`` (signed offset, ns with 16
+fraction bits, and the time base of the sample). A sample is held until the
+servo takes it. A new PPS sample never meets a waiting one at the reference
+periods allowed, and a new mailbox sample replaces a waiting one and pulses
+``evt.mbx_overwrite``. The servo raises both ready signals whenever its
+datapath is idle, takes every sample and discards those of the source it
+has not selected. The following table lists the ports of the unit.
+
+=================== ========= =====================================================
+Port                Direction Meaning
+=================== ========= =====================================================
+``pps_in``          in        PPS input, asynchronous
+``pps_code_in``     in        Time-to-digital code of the last PPS rising edge
+``ref_cfg``         in        ``ref_cfg_t`` from the register block
+``period``          in        Reference period in ns (``tod_cfg.period``)
+``cal_start``       in        One-cycle pulse, REF_CTRL.CAL_START written with one
+``cal_abort``       in        One-cycle pulse, REF_CTRL.CAL_ABORT written with one
+``mbx``             in        ``mbx_req_t``, commit pulse with offset and number
+``tod``             in        Time-of-day bus
+``rate``            in        Applied rate word
+``pps_smp_valid``   out       PPS sample waiting
+``pps_smp``         out       PPS sample
+``pps_smp_ready``   in        Servo takes the PPS sample
+``mbx_smp_valid``   out       Mailbox sample waiting
+``mbx_smp``         out       Mailbox sample
+``mbx_smp_ready``   in        Servo takes the mailbox sample
+``stat``            out       ``ref_stat_t``: anchor, calibration state, last offset
+``evt``             out       ``ref_evt_t``: one-cycle event pulses for counters
+=================== ========= =====================================================
+
+3.10 Servo to time of day and registers
+---------------------------------------
+
+``mtsu_servo`` drives a rate word, which the register block passes to the
+time-of-day counter in place of the RATE register while SERVO_CTRL.EN is
+set. It requests a step with ``step_req``, held with a constant ``step``
+until the register block answers with a one-cycle ``step_ack`` in the cycle
+in which it issues the step. The register block issues a servo step only
+while STEP_CTRL.BUSY is clear and no software step issues in the same cycle.
+It pulses ``sw_step`` when it issues a software step, and the servo then
+drops any waiting request and restarts. ``evt.update`` is high for one cycle
+per used sample, with ``evt.kind`` giving the decision and ``stat`` already
+holding its result. The following table lists the ports of the unit.
+
+=================== ========= =====================================================
+Port                Direction Meaning
+=================== ========= =====================================================
+``cfg``             in        ``servo_cfg_t`` from the register block
+``nominal``         in        Nominal rate word (``tod_cfg.nominal``)
+``rate_limit``      in        Rate limit (``tod_cfg.rate_limit``)
+``tod``             in        Time-of-day bus, for the time base
+``pps_smp_*``       in/out    PPS sample channel, as above
+``mbx_smp_*``       in/out    Mailbox sample channel, as above
+``sw_step``         in        One-cycle pulse, a software step was issued
+``step_req``        out       Servo step waiting
+``step``            out       Step size (whole nanoseconds, seconds 0 to 2)
+``step_ack``        in        One-cycle pulse, the servo step was issued
+``rate``            out       Nominal plus the clamped adjustment
+``stat``            out       ``servo_stat_t``: state, run counts, last offset, F, F + P
+``evt``             out       ``servo_evt_t``: update and its kind, events
+=================== ========= =====================================================
+
 4. Units
 ========
 

@@ -44,8 +44,8 @@ rx_axis_req          out    P x ``axis_req_t``           AXI4-Stream master per 
 rx_axis_rsp          in     P x ``axis_rsp_t``           TREADY per port
 axil_req             in     ``axil_req_t``               AXI4-Lite requests (AW, W, B ready, AR, R ready)
 axil_rsp             out    ``axil_rsp_t``               AXI4-Lite responses
-pps_in               in     1                            Reference 1PPS (reserved, see section 8)
-pps_code_in          in     8                            Time-to-digital code of pps_in (reserved)
+pps_in               in     1                            Reference 1PPS, asynchronous (section 8.1)
+pps_code_in          in     8                            Time-to-digital code of pps_in (section 8.1)
 pps_out              out    1                            1PPS output
 pps_code_out         out    8                            Delay-line code of pps_out
 irq                  out    1                            Level interrupt, active high
@@ -320,31 +320,214 @@ intervals.
 8. Reference capture and servo
 ==============================
 
-The PPS input, its time-to-digital code, the host offset mailbox and the
-servo are not built in this release. ``pps_in`` and ``pps_code_in`` are
-ignored, and the rate and step registers are driven by software only. The
-following rules bind the units when they are built.
+The time of day is disciplined by a servo from one of two references: the
+PPS input with its time-to-digital code, or signed offsets written by a host
+PTP stack into a mailbox. The reference capture unit turns each valid pulse
+or mailbox write into an offset sample. The servo runs a PI loop over the
+samples of the selected source, steps the time of day when the offset is
+large and stays large, and otherwise slews it through the rate word. All
+offsets are local time less reference time, in nanoseconds with 16 fraction
+bits, so a positive offset means the local clock is ahead. Section 5.9 lists
+the registers.
 
-* The PPS input is sampled on both core clock edges, and the time-to-digital
-  code selects the sample taken far from the input transition, from which
-  the coarse cycle is derived. A single-edge synchronizer with a fixed delay
-  can be wrong by a full core cycle for pulses near a clock edge.
-* Pulses are validated against an anchor held in the time base, so a step
-  of the time of day does not move it. After K consecutive pulses that agree
-  with one another at one-period spacing but not with the anchor, the anchor
-  moves to them.
-* Offsets are taken modulo the reference period, so the period must be well
-  above twice the largest offset to be corrected.
-* A mailbox sequence number that repeats, or is not one more than the last,
-  is rejected and counted, and becomes the reference for the next write.
-* A step is taken only when the offset exceeds the step threshold on N
-  consecutive samples, N at least 2. At a step the frequency term is
-  replaced (not incremented) by the slope of those samples less the rate
-  adjustment applied while they were taken. Samples that count toward a
-  step bypass the outlier test and the PI update.
-* Servo settings, including the selected source, take effect whenever the
-  servo datapath is idle, including in holdover, so that a dead source can
-  be replaced at once.
+8.1 PPS input
+-------------
+
+``pps_in`` is asynchronous to the core clock. ``pps_code_in`` gives, in
+time-to-digital converter bins, the interval d from the rising edge of
+``pps_in`` to the next rising edge of ``clk`` (0 < d <= one core period). An
+ideal converter has 256 equal bins over one core period. The code must be
+stable from the second rising ``clk`` edge after the ``pps_in`` edge until the
+next rising edge of ``pps_in``.
+
+The input is sampled by two synchronizers, one on each edge of the core
+clock. The calibrated code tells which of the two sampled the input far from
+its transition, and that one gives the core edge n, the first rising edge at
+or after the PPS edge. A single-edge synchronizer can be a full core cycle
+wrong for a pulse near a clock edge, which the selection avoids for every
+pulse phase. The captured instant of the pulse on the time base is
+
+  C = E(n) - f(c) x R(n)
+
+where c is the code, f(c) the calibration table entry (a fraction of a core
+period with 16 fraction bits) and R(n) the applied rate word. The captured
+time of day is ToD(m) - (E(m) - C), using the triple and epoch of the cycle
+m in which the block converts it, so a step between the pulse and the
+conversion gives a time of day correct in the new epoch.
+
+8.2 Calibration
+---------------
+
+The calibration table maps each code to the middle of its bin as a fraction
+of the core period. After reset it holds the ideal table, f(c) = (c + 0.5) /
+256. A write of one to REF_CTRL.CAL_START starts a calibration of 2^K
+samples, K being REF_CTRL.CAL_LOG2 (8 to 16). The histogram is cleared, and
+then the code of every rising edge of ``pps_in`` is counted, whatever its
+spacing, as long as rising edges are at least 16 core cycles apart. After
+2^K edges the table becomes
+
+  f(c) = (2 x H(c) + h(c)) / 2^(K+1)
+
+where h(c) is the count of code c and H(c) the sum of the counts of all codes
+below c. The new table replaces the old one in one cycle when it is
+complete, REF_STATUS.CAL_VALID is set, CAL_DONE_CNT counts and the CAL_DONE
+interrupt is raised. Until then captures use the old table. A write of
+CAL_START during a calibration discards the partial histogram and starts
+again, and a write of one to REF_CTRL.CAL_ABORT ends it with the old table
+kept. PPS validation is suspended while a calibration runs (no pulse is
+accepted, missing, early or a glitch) and the anchor is cleared when it ends.
+
+8.3 PPS validation
+------------------
+
+Validation runs while REF_CTRL.PPS_EN is set. Ticks of the reference are
+expected one reference period (REF_PERIOD, shared with the PPS output) apart.
+The validator keeps an anchor A and an expected instant X = A + REF_PERIOD,
+both on the time base, which is never stepped, so a step of the time of day
+moves neither. Each rising edge is first checked for a glitch.
+
+* A rising edge opens a candidate pulse unless it falls within the guard
+  time of the previous candidate. The candidate is decided PPS_GUARD ns after
+  its rising edge, and PPS_GUARD must be at least PPS_MIN_WIDTH.
+* The candidate is a glitch if ``pps_in`` fell within PPS_MIN_WIDTH ns of its
+  rising edge, or if another rising edge came within PPS_GUARD ns. A glitch
+  is counted (GLITCH_CNT), raises the GLITCH interrupt and yields nothing.
+* With no anchor, the first candidate that is not a glitch becomes the
+  anchor and is accepted.
+* A candidate with |C - X| <= PPS_WINDOW ns is on time. It is accepted and
+  becomes the anchor.
+* When the time base passes X + PPS_WINDOW with no on-time candidate, the
+  pulse is missing. MISSING_CNT counts, the MISSING interrupt is raised and X
+  advances by one period, with the anchor kept.
+* Any other candidate is early. It is counted (EARLY_CNT), raises the EARLY
+  interrupt and yields no offset.
+* Early candidates that follow one another at one period, each within
+  PPS_WINDOW of the previous one plus REF_PERIOD, form a run. The K-th
+  candidate of a run, K being PPS_REANCHOR (2 to 15), becomes the anchor and
+  is accepted, and REANCHOR_CNT counts. An accepted pulse ends any run.
+
+An accepted pulse counts ACCEPT_CNT, raises the ACCEPT interrupt and yields
+the offset
+
+  O = ToD(C) - T
+
+where T is the nearest whole multiple of REF_PERIOD (in nanoseconds) to the
+captured time of day ToD(C). The offset is therefore taken modulo the
+reference period, and the period must be more than twice the largest offset
+to be corrected (at least 100 us for a 20 us offset). REF_PERIOD must divide
+10^9. The default of 10^9 ns works as well as the short periods used in
+tests. Clearing PPS_EN clears the anchor and any run.
+
+8.4 Host mailbox
+----------------
+
+The host writes the offset to MBX_OFS_LO and MBX_OFS_HI (a signed 48-bit
+value, below 2^31 ns in magnitude) and then writes the sequence number to
+MBX_SEQ. The write of MBX_SEQ commits the offset words as they stand when it
+takes effect. Writes take effect in the order of their handshakes (section
+5.1), so a host that issues the three writes in order needs no wait between
+them. A commit is accepted when MBX_CTRL.EN is set and the number is one more
+(modulo 2^16) than the number of the previous commit, or when it is the first
+commit since the core reset or since EN was set. Any other number (a repeat
+or a gap) is rejected, counted in MBX_REJECT_CNT and raises MBX_REJECT.
+Accepted or rejected, the number becomes the reference for the next commit,
+so after a gap the host's next write in sequence is accepted again.
+
+An accepted commit counts MBX_ACCEPT_CNT, raises MBX_ACCEPT and yields a
+sample with the committed offset and the time base of the cycle in which
+MBX_SEQ took effect. The servo normally takes a sample within a few cycles.
+A commit accepted while the previous one is still waiting for the servo
+replaces it, and the replaced sample is counted in MBX_OVERWRITE_CNT.
+
+8.5 Servo loop
+--------------
+
+While SERVO_CTRL.EN is set the servo drives the rate word of the
+time-of-day counter and requests steps, and the RATE registers have no
+effect on the applied rate until EN is cleared, when the applied rate
+returns to the RATE register. The servo state is cleared and the frequency
+term is zero when EN is set. The servo takes the samples of the source
+selected by SERVO_CTRL.SRC (0 PPS, 1 mailbox) and discards the other's.
+
+A sample is used for an update when it is the first since the servo was
+enabled, left holdover, changed source or saw a software step, or when its
+time base is at least three quarters of SERVO_INTERVAL past that of the last
+used sample. Other samples are discarded, so the servo updates at most once
+per update interval. SERVO_INTERVAL ranges from 10,000 ns to 4,000,000,000
+ns and should equal the reference period or a multiple of it.
+
+Each update takes one offset O (nanoseconds with 16 fraction bits) and, in
+this order, does exactly one of step counting, outlier rejection or a PI
+update. The terms below are signed rate-word units (ns per core cycle with
+40 fraction bits), and >> is an arithmetic shift right.
+
+1. Step counting. If |O| exceeds SERVO_STEP_THRESH ns, the sample counts
+   toward a step. The first such sample of a run sets P to zero, so the
+   applied adjustment stays at F while the run lasts, and records O1 = O.
+   At the N-th consecutive such sample (N = SERVO_STEP_COUNT, 2 to 15) the
+   servo steps the time of day by -O, rounded to a whole nanosecond with
+   ties away from zero, and replaces the frequency term by the slope of the
+   run less the adjustment applied during it:
+
+     F = clamp(F - ((O - O1) x SERVO_SLOPE_GAIN) >> 16)
+
+   The run count is then cleared and the prediction set to zero. Software
+   sets SERVO_SLOPE_GAIN to 2^40 / ((N - 1) x interval in core cycles). A
+   sample at or below the threshold ends a run without a step.
+2. Outlier rejection. Otherwise, while SERVO_OUTLIER_THRESH is nonzero and a
+   prediction exists, a sample with |O - prediction| above it is rejected,
+   counted in SERVO_OUTLIER_CNT and leaves the loop unchanged. Consecutive
+   rejected samples that each lie within the threshold of the previous one
+   form a run, and the M-th sample of a run (M = SERVO_OUTLIER_COUNT, 2 to
+   15) is accepted instead. There is no prediction after enable, holdover,
+   a source change or a software step.
+3. PI update. An accepted sample sets P = (-O x SERVO_KP) >> 16 and
+   F = clamp(F + (-O x SERVO_KI) >> 16), and becomes the prediction.
+
+clamp limits a value to plus or minus RATE_LIMIT. The applied rate is
+NOMINAL + clamp(F + P), so the clock slews no faster than the rate limit.
+Software sets SERVO_KP to kp x 2^40 / interval in core cycles, for a
+proportional gain kp per update, and SERVO_KI likewise. The servo clears P
+and holds F while it waits for a step to be applied.
+
+8.6 Holdover
+------------
+
+When no sample of the selected source has arrived for SERVO_HOLDOVER ns of
+the time base, the servo enters holdover: P is zero, F is frozen, any step
+run is cleared, SERVO_HOLD_CNT counts and the HOLD_ENTER interrupt is
+raised. The next sample of the selected source leaves holdover (HOLD_LEAVE)
+and is used as a first sample. Servo settings, SRC included, are taken
+whenever the servo datapath is idle, holdover included, so a dead source can
+be replaced at once and the new source's next sample ends holdover. A change
+of SRC outside holdover restarts the holdover timer.
+
+8.7 Steps and rate writes under the servo
+-----------------------------------------
+
+A servo step is a step of the time of day like a software step (section
+7.2). It waits while STEP_CTRL.BUSY is set, and once issued it sets BUSY for
+the same 32 cycles, so a software ISSUE in that time is refused with SLVERR.
+A software step that takes effect while a servo step waits cancels the servo
+step, and every software step restarts the servo as described above (no
+prediction, no step run, next sample used). A servo step in the cycle in
+which a port requests a zero-size step shares one step and advances the
+epoch once. The servo steps only by whole nanoseconds. Writes of RATE_LO and
+RATE_HI while the servo is enabled are stored and read back and take effect
+when it is disabled.
+
+8.8 Bound to the reference model
+--------------------------------
+
+The reference model runs the loop above in double precision on the same
+sample sequence. On every update the RTL's decision (step counted, step
+taken, rejected, PI update, holdover entered or left) must equal the
+model's, its step amount must be within 1 ns of the model's, and its
+frequency term and applied adjustment must each be within 2^-30 ns per core
+cycle (about 0.5 ppb) of the model's. Captured PPS offsets must be within
+50 ps of the model's offset of the true pulse instant, with an ideal
+converter or after calibration of a converter whose bins differ from the
+ideal by up to half a bin.
 
 9. Ordering and concurrency
 ===========================

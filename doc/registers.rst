@@ -83,6 +83,8 @@ Offset Name              Access Reset        Fields
 0x00C  BUILD1            RO     build        15:0 FRAME_WORDS, 31:16 DESC_DEPTH
 0x010  IRQ_STATUS        W1C    0x00000000   Interrupt status, section 5.5
 0x014  IRQ_MASK          RW     0x00000000   Interrupt enables, same layout as IRQ_STATUS
+0x018  REF_IRQ_STATUS    W1C    0x00000000   Reference and servo interrupt status, section 5.5
+0x01C  REF_IRQ_MASK      RW     0x00000000   Enables, same layout as REF_IRQ_STATUS
 0x020  LANE_LOCK         RW     0x00401040   7:0 LOCK_GOOD, 15:8 LOCK_BAD, 25:16 LOCK_WINDOW
 0x024  MARKER_INTERVAL   RW     0x00004000   15:0 blocks per PCS lane between markers
 0x030  TRK_LOOP          RW     0x199A1409   4:0 KP_SHIFT, 12:8 KI_SHIFT, 31:16 RESID_THRESH
@@ -109,6 +111,9 @@ Offset Name              Access Reset        Fields
 0x09C  STEP_CTRL         RW     0x00000000   0 ISSUE (write only), 1 NEG, 31 BUSY (read only)
 0x100  MARKER_0 to       RW     0x00000000   7:0 M0, 15:8 M1, 23:16 M2 of PCS lane n, at
        MARKER_19                             0x100 + 4n
+0x200  SERVO_*                                Servo registers, section 5.9
+0x300  REF_*, PPS_*,                          Reference capture registers, section 5.9
+       MBX_*
 ====== ================= ====== ============ ====================================================
 
 The rate words are nanoseconds per core cycle with 40 fraction bits, and
@@ -184,10 +189,29 @@ Bit    Name         Set by
 8p+4   RESYNC       A stamp and frame resynchronization
 ====== ============ =============================================================
 
+REF_IRQ_STATUS holds the sources of the reference capture unit and the
+servo, listed in the following table. REF_IRQ_MASK has the same layout.
+
+====== ============ =============================================================
+Bit    Name         Set by
+====== ============ =============================================================
+0      ACCEPT       A PPS pulse accepted
+1      MISSING      A PPS pulse missing
+2      EARLY        A PPS pulse outside the acceptance window
+3      GLITCH       A PPS glitch
+4      REANCHOR     The PPS anchor moved to a run of early pulses
+5      MBX_ACCEPT   A mailbox commit accepted
+6      MBX_REJECT   A mailbox commit rejected
+7      CAL_DONE     A calibration completed
+8      SERVO_STEP   A servo step issued
+9      HOLD_ENTER   The servo entered holdover
+10     HOLD_LEAVE   The servo left holdover
+====== ============ =============================================================
+
 An event pulse in cycle e sets its status bit from cycle e + 2, and the bit
 stays set until software writes one to it. Writing zero has no effect.
-``irq`` is high while any bit of IRQ_STATUS and the same bit of IRQ_MASK are
-both set. It is driven from a register and follows a change of either of
+``irq`` is high while any bit of IRQ_STATUS or REF_IRQ_STATUS and the same
+bit of its mask register are both set. It is driven from a register and follows a change of either of
 them by one cycle, so an enabled event in cycle e raises ``irq`` from cycle
 e + 3.
 
@@ -255,3 +279,76 @@ holds its reset value. The configuration outputs carry the reset values of
 the tables above from the start of the reset, so units leaving reset see
 them at once. A lane reset does not affect the register block, except that
 the HDR_ERR_i counts of that lane restart from zero.
+
+5.9 Reference capture and servo
+-------------------------------
+
+The following table lists the registers of the reference capture unit and
+the servo in the global page. Section 8 of this specification gives their
+function. Thresholds, windows and times are unsigned nanoseconds. Offsets
+are signed 48-bit values in nanoseconds with 16 fraction bits, and the
+frequency term and adjustment are signed 48-bit values in rate-word units.
+A read of a register marked RC returns its low word and captures the high
+word of the same cycle for the register that follows it.
+
+====== ===================== ====== ============ ================================================
+Offset Name                  Access Reset        Fields
+====== ===================== ====== ============ ================================================
+0x200  SERVO_CTRL            RW     0x00000000   0 EN, 1 SRC (0 PPS, 1 mailbox)
+0x204  SERVO_KP              RW     0x0000053A   31:0 proportional gain, kp x 2^40 / interval
+                                                 cycles (reset: kp 0.7 at 1 s)
+0x208  SERVO_KI              RW     0x0000023E   31:0 integral gain, same scale (ki 0.3 at 1 s)
+0x20C  SERVO_SLOPE_GAIN      RW     0x000003BC   31:0 2^40 / ((N - 1) x interval cycles)
+0x210  SERVO_STEP_THRESH     RW     0x000003E8   31:0 step threshold (ns)
+0x214  SERVO_STEP_COUNT      RW     0x00000003   3:0 N, samples over the threshold (2 to 15)
+0x218  SERVO_OUTLIER_THRESH  RW     0x00000000   31:0 outlier threshold (ns), zero disables
+0x21C  SERVO_OUTLIER_COUNT   RW     0x00000003   3:0 M, agreeing samples accepted (2 to 15)
+0x220  SERVO_INTERVAL        RW     0x3B9ACA00   31:0 update interval (ns), 10^4 to 4 x 10^9
+0x224  SERVO_HOLDOVER        RW     0xB2D05E00   31:0 holdover timeout (ns)
+0x230  SERVO_STATUS          RO     0x00000000   1:0 STATE (0 off, 1 track, 2 step run,
+                                                 3 holdover), 7:4 step run count, 11:8 outlier
+                                                 run count, 16 STEP_WAIT
+0x234  SERVO_OFS_LO          RC     0x00000000   31:0 offset of the last used sample
+0x238  SERVO_OFS_HI          RO     0x00000000   15:0 offset bits 47:32, as captured
+0x23C  SERVO_FREQ_LO         RC     0x00000000   31:0 frequency term F
+0x240  SERVO_FREQ_HI         RO     0x00000000   15:0 F bits 47:32, as captured
+0x244  SERVO_ADJ_LO          RC     0x00000000   31:0 applied adjustment clamp(F + P)
+0x248  SERVO_ADJ_HI          RO     0x00000000   15:0 adjustment bits 47:32, as captured
+0x250  SERVO_UPDATE_CNT      RO     0x00000000   used samples
+0x254  SERVO_STEP_CNT        RO     0x00000000   servo steps issued
+0x258  SERVO_OUTLIER_CNT     RO     0x00000000   samples rejected as outliers
+0x25C  SERVO_HOLD_CNT        RO     0x00000000   holdover entries
+0x300  REF_CTRL              RW     0x000C0000   0 PPS_EN, 8 CAL_START (write only), 9 CAL_ABORT
+                                                 (write only), 20:16 CAL_LOG2 (8 to 16)
+0x304  PPS_WINDOW            RW     0x00030D40   31:0 acceptance half-width (ns)
+0x308  PPS_MIN_WIDTH         RW     0x00000064   31:0 minimum pulse width (ns)
+0x30C  PPS_GUARD             RW     0x000003E8   31:0 guard time (ns), at least PPS_MIN_WIDTH
+0x310  PPS_REANCHOR          RW     0x00000003   3:0 K, early pulses that move the anchor (2 to 15)
+0x314  REF_STATUS            RO     0x00000000   0 ANCHORED, 1 CAL_BUSY, 2 CAL_VALID, 7:4 early run
+                                                 count, 15:8 code of the last rising edge
+0x318  PPS_OFS_LO            RC     0x00000000   31:0 offset of the last accepted pulse
+0x31C  PPS_OFS_HI            RO     0x00000000   15:0 offset bits 47:32, as captured
+0x320  PPS_TB_LO             RC     0x00000000   31:0 captured instant C of the last accepted
+                                                 pulse on the time base
+0x324  PPS_TB_HI             RO     0x00000000   31:0 bits 63:32, as captured
+0x330  MBX_CTRL              RW     0x00000000   0 EN
+0x334  MBX_OFS_LO            RW     0x00000000   31:0 offset bits 31:0
+0x338  MBX_OFS_HI            RW     0x00000000   15:0 offset bits 47:32
+0x33C  MBX_SEQ               RW     0x00000000   15:0 sequence number, a write commits the offset
+0x340  ACCEPT_CNT            RO     0x00000000   PPS pulses accepted
+0x344  MISSING_CNT           RO     0x00000000   PPS pulses missing
+0x348  EARLY_CNT             RO     0x00000000   PPS pulses early
+0x34C  GLITCH_CNT            RO     0x00000000   PPS glitches
+0x350  REANCHOR_CNT          RO     0x00000000   anchor moves
+0x354  MBX_ACCEPT_CNT        RO     0x00000000   mailbox commits accepted
+0x358  MBX_REJECT_CNT        RO     0x00000000   mailbox commits rejected
+0x35C  MBX_OVERWRITE_CNT     RO     0x00000000   accepted commits replaced before the servo took them
+0x360  CAL_DONE_CNT          RO     0x00000000   calibrations completed
+====== ===================== ====== ============ ================================================
+
+The reset gains suit a 1 s update interval. A write to any register of this
+table other than REF_CTRL.CAL_START, CAL_ABORT and MBX_SEQ reaches its unit
+at its next idle cycle (section 8.6). Counters are 32 bits, count one per
+event and wrap, as in the port page. CAL_START and CAL_ABORT written in one
+write start a calibration. REF_CTRL.CAL_LOG2 values outside 8 to 16 are
+held at the nearer end of the range.

@@ -50,9 +50,10 @@ def unit_tests(path):
             "base": name,
             "top": top,
             "flists": [flist],
+            "sources": [arg for arg in row[4:] if arg.endswith(".c")],
             "params": [],
             "seed": seed,
-            "plusargs": row[4:],
+            "plusargs": [arg for arg in row[4:] if not arg.endswith(".c")],
             "key": name,
             "init": "2",
         })
@@ -164,11 +165,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", default="")
+    parser.add_argument("--build-dir", default="",
+                        help="build folder, build/tests unless given")
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator only, with line, branch and user "
                              "coverage written under build/coverage")
     args = parser.parse_args()
 
+    if args.build_dir:
+        BUILD = os.path.abspath(args.build_dir)
     if args.coverage:
         BUILD = os.path.join(ROOT, "build", "coverage")
         data = os.path.join(BUILD, "data")
@@ -182,7 +187,8 @@ def main():
         return 1
 
     flists = ["rtl/mtsu.f", "dv/tb/tb_top.f"]
-    model = ["dv/model/mtsu_model.c"]
+    model = ["dv/model/mtsu_model.c", "dv/model/mtsu_model_ref.c",
+             "dv/model/mtsu_model_servo.c"]
     tests = unit_tests(os.path.join(ROOT, "dv/tests/unit.txt"))
     tests += top_tests(os.path.join(ROOT, "dv/tests/list.txt"), flists, model)
     if args.only:

@@ -311,6 +311,134 @@ package mtsu_pkg;
   };
 
   // ==========================================================================
+  // Reference capture and servo
+  // ==========================================================================
+
+  localparam int SOFS_W   = 48;
+  localparam int ADJ_W    = 48;
+  localparam int CODE_W   = 8;
+  localparam int CALF_W   = 16;
+  localparam int SEQ_W    = 16;
+  localparam int RUN_W    = 4;
+
+  // signed offset, local less reference, ns with 16 fraction bits
+  typedef struct packed {
+    logic [SOFS_W-1:0] offset;
+    logic [TB_W-1:0]   tb;
+  } ref_sample_t;
+
+  typedef struct packed {
+    logic              pps_en;
+    logic [4:0]        cal_log2;
+    logic [31:0]       window;
+    logic [31:0]       min_width;
+    logic [31:0]       guard;
+    logic [RUN_W-1:0]  reanchor;
+    logic              mbx_en;
+  } ref_cfg_t;
+
+  // commit is high for one cycle, in the cycle the MBX_SEQ write takes effect
+  typedef struct packed {
+    logic              commit;
+    logic [SOFS_W-1:0] offset;
+    logic [SEQ_W-1:0]  seq;
+  } mbx_req_t;
+
+  typedef struct packed {
+    logic              anchored;
+    logic              cal_busy;
+    logic              cal_valid;
+    logic [RUN_W-1:0]  run;
+    logic [SOFS_W-1:0] offset;
+    logic [TB_W-1:0]   tb;
+    logic [CODE_W-1:0] code;
+  } ref_stat_t;
+
+  typedef struct packed {
+    logic accept;
+    logic missing;
+    logic early;
+    logic glitch;
+    logic reanchor;
+    logic mbx_accept;
+    logic mbx_reject;
+    logic mbx_overwrite;
+    logic cal_done;
+  } ref_evt_t;
+
+  typedef struct packed {
+    logic              en;
+    logic              src;
+    logic [31:0]       kp;
+    logic [31:0]       ki;
+    logic [31:0]       slope_gain;
+    logic [31:0]       step_thresh;
+    logic [RUN_W-1:0]  step_count;
+    logic [31:0]       outlier_thresh;
+    logic [RUN_W-1:0]  outlier_count;
+    logic [31:0]       interval;
+    logic [31:0]       holdover;
+  } servo_cfg_t;
+
+  typedef enum logic [1:0] {
+    SRV_OFF      = 2'd0,
+    SRV_TRACK    = 2'd1,
+    SRV_STEP_RUN = 2'd2,
+    SRV_HOLDOVER = 2'd3
+  } servo_state_e;
+
+  typedef enum logic [1:0] {
+    UPD_STEP_COUNT = 2'd0,
+    UPD_STEP       = 2'd1,
+    UPD_REJECT     = 2'd2,
+    UPD_PI         = 2'd3
+  } upd_kind_e;
+
+  typedef struct packed {
+    servo_state_e      state;
+    logic [RUN_W-1:0]  step_run;
+    logic [RUN_W-1:0]  outlier_run;
+    logic              step_wait;
+    logic [SOFS_W-1:0] offset;
+    logic [ADJ_W-1:0]  freq;
+    logic [ADJ_W-1:0]  adj;
+  } servo_stat_t;
+
+  // update is high for one cycle per used sample, when stat holds its result
+  typedef struct packed {
+    logic      update;
+    upd_kind_e kind;
+    logic      outlier;
+    logic      step;
+    logic      hold_enter;
+    logic      hold_leave;
+  } servo_evt_t;
+
+  localparam ref_cfg_t REF_CFG_DEFAULT = '{
+    pps_en:    1'b0,
+    cal_log2:  5'd12,
+    window:    32'd200_000,
+    min_width: 32'd100,
+    guard:     32'd1_000,
+    reanchor:  4'd3,
+    mbx_en:    1'b0
+  };
+
+  localparam servo_cfg_t SERVO_CFG_DEFAULT = '{
+    en:             1'b0,
+    src:            1'b0,
+    kp:             32'd1338,
+    ki:             32'd574,
+    slope_gain:     32'd956,
+    step_thresh:    32'd1_000,
+    step_count:     4'd3,
+    outlier_thresh: 32'd0,
+    outlier_count:  4'd3,
+    interval:       32'd1_000_000_000,
+    holdover:       32'd3_000_000_000
+  };
+
+  // ==========================================================================
   // Status and events toward the register block
   // ==========================================================================
 

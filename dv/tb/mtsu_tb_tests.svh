@@ -735,6 +735,9 @@
     drain(50000.0);
   endtask
 
+  `include "mtsu_tb_tests_ref.svh"
+  `include "mtsu_tb_tests_servo.svh"
+
   // ==========================================================================
   // Selection
   // ==========================================================================
@@ -768,7 +771,16 @@
       "latency_change":      test_latency_change();
       "pps_default_period":  test_pps_default_period();
       "reset_core":          test_reset_core();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        bit found;
+        run_ref_test(name, found);
+        if (!found) begin
+          run_servo_test(name, found);
+        end
+        if (!found) begin
+          $fatal(1, "unknown test %s", name);
+        end
+      end
     endcase
     finish_test();
   endtask
