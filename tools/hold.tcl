@@ -4,14 +4,14 @@
 
 # The synthesis tool times setup only, so hold is timed here by OpenSTA on
 # the fast-corner libraries (LIB_FAST). It takes no script words, so the
-# netlist is named by HOLD_TOP, HOLD_DIR and HOLD_SDC. Macros link as black
-# boxes, so RAM pins are not timed.
+# netlist is named by HOLD_TOP, HOLD_DIR and HOLD_SDC. The register-file
+# macros have one corner, read after the cells.
 
 set top      $env(HOLD_TOP)
 set out_dir  $env(HOLD_DIR)
 set sdc_file $env(HOLD_SDC)
 
-foreach lib_file $env(LIB_FAST) {
+foreach lib_file [concat $env(LIB_FAST) $env(LIB_MACROS)] {
   read_liberty $lib_file
 }
 read_verilog $out_dir/$top.v

@@ -29,9 +29,11 @@ EOF
 LIB_SLOW=$(platform_value WC_NLDM_LIB_FILES)
 LIB_FAST=$(platform_value BC_NLDM_LIB_FILES)
 DONT_USE=$(platform_value DONT_USE_CELLS)
-export LIB_SLOW LIB_FAST DONT_USE
+# one timing corner only, so the macros are timed alike at both
+LIB_MACROS=$(ls "$platform_dir"/lib/NLDM/fakeregfile_*.lib 2>/dev/null)
+export LIB_SLOW LIB_FAST DONT_USE LIB_MACROS
 
-if [ -z "$LIB_SLOW" ] || [ -z "$LIB_FAST" ]; then
+if [ -z "$LIB_SLOW" ] || [ -z "$LIB_FAST" ] || [ -z "$LIB_MACROS" ]; then
   echo "synth: no corner libraries found under $platform_dir" >&2
   exit 1
 fi

@@ -10,6 +10,11 @@ set sources [lrange $argv 4 end]
 # ----------------------------------------------------------------------------
 
 read_liberty -dont_use $env(DONT_USE) {*}$env(LIB_SLOW)
+
+# The register-file macros come after the standard cells, whose library sets
+# the time unit.
+read_liberty {*}$env(LIB_MACROS)
+
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 
 # ----------------------------------------------------------------------------
@@ -33,13 +38,15 @@ foreach word $sources {
   }
 }
 
-# The RAM wrapper is kept as a black box because it becomes a platform macro
-# in layout, and its pins take the default macro timing. The clock gate
-# becomes the library's integrated gate.
-read_rtl -top $top -blackbox mtsu_ram_1r1w -blackbox mtsu_clk_gate -boxes_by_parameters \
-  {*}$read_words
+# The RAM wrapper instantiates the register-file macros, which link to their
+# Liberty cells. The clock gate becomes the library's integrated gate.
+read_rtl -top $top -blackbox mtsu_clk_gate -boxes_by_parameters {*}$read_words
 set_thread_count $threads
 read_sdc $sdc_file
+
+# Each data pin of a macro loads 5 fF and a tiled RAM sends every word to
+# all of its rows, so such nets are buffered here rather than left to layout.
+set_layout_estimate -figures {pin_trees 4}
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -64,6 +71,13 @@ foreach clock [all_clocks] {
   report_checks -to $clock -path_count 10 > $out_dir/setup_$name.rpt
   report_checks -from [all_registers -clock_pins] -to $clock -path_count 10 \
     > $out_dir/internal_$name.rpt
+}
+
+# worst paths out of and into the macros
+set macros [get_cells -hierarchical -quiet -filter "is_macro"]
+if {[llength $macros] > 0} {
+  report_checks -from $macros -path_count 10 > $out_dir/macro_out.rpt
+  report_checks -to $macros -path_count 10   > $out_dir/macro_in.rpt
 }
 
 write_netlist $out_dir/$top.v
