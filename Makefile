@@ -7,8 +7,8 @@ include formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/coverage.mk
 
-BUILDS  := 1:16 1:64 1:128 2:16 2:64 2:128 4:16 4:64 4:128
-SOURCES := -f rtl/mtsu.f syn/mtsu_build.sv
+BUILDS  := 1:16 1:17 1:64 1:100 1:128 2:16 2:64 2:128 3:64 4:16 4:64 4:128
+SOURCES := -f rtl/mtsu.f -f rtl/models/mtsu_models.f syn/mtsu_build.sv
 
 .PHONY: ci lint test elab clean
 

@@ -2,9 +2,11 @@ rtl/mtsu_pkg.sv
 rtl/mtsu_sync.sv
 rtl/mtsu_rst_sync.sv
 rtl/mtsu_clk_gate.sv
+rtl/mtsu_ram_tile.sv
 rtl/mtsu_ram_1r1w.sv
 rtl/mtsu_cdc_fifo.sv
 rtl/mtsu_fifo.sv
+rtl/mtsu_fifo_reg.sv
 rtl/mtsu_lane_demux.sv
 rtl/mtsu_lane_gearbox.sv
 rtl/mtsu_lane_rx.sv

@@ -34,7 +34,9 @@ module mtsu_frame_commit
 );
 
   // Stamps wait here only for frames still being written, at most one start
-  // per word, so sixteen entries leave a wide margin.
+  // per word, so sixteen entries leave a wide margin. Both queues keep their
+  // head in a register, so the number compare starts at flops rather than at
+  // a read multiplexer.
   localparam int STAMP_DEPTH = 16;
   localparam int STAMP_CNT_W = $clog2(STAMP_DEPTH + 1);
 
@@ -64,13 +66,12 @@ module mtsu_frame_commit
   logic                     head_pop;
   logic   [STAMP_CNT_W-1:0] fifo_count;
 
-  mtsu_fifo #(
+  mtsu_fifo_reg #(
       .WIDTH($bits(stamp_t)),
       .DEPTH(STAMP_DEPTH)
   ) u_stamp_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (stamp_valid),
       .in_ready (fifo_ready),
       .in_data  (stamp),
@@ -115,13 +116,12 @@ module mtsu_frame_commit
     end
   end
 
-  mtsu_fifo #(
+  mtsu_fifo_reg #(
       .WIDTH($bits(end_rec_t)),
       .DEPTH(FETCH_DEPTH)
   ) u_rec_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (fetch_inflight_q),
       .in_ready (rec_ready),
       .in_data  (end_rdata),
@@ -135,22 +135,40 @@ module mtsu_frame_commit
   // Pairing
   // ==========================================================================
 
+  // Number a is before b when a - b is negative as a signed number. The
+  // upper half of the difference is formed for both borrows of the lower
+  // half at once, which halves the carry chain ahead of the pops.
+  localparam int NUM_LO_W = NUM_W / 2;
+  localparam int NUM_HI_W = NUM_W - NUM_LO_W;
+
+  function automatic logic num_before(input logic [NUM_W-1:0] a, input logic [NUM_W-1:0] b);
+    logic [  NUM_LO_W:0] low;
+    logic [NUM_HI_W-1:0] high;
+    logic [NUM_HI_W-1:0] high_borrow;
+    low         = {1'b0, a[NUM_LO_W-1:0]} - {1'b0, b[NUM_LO_W-1:0]};
+    high        = a[NUM_W-1:NUM_LO_W] - b[NUM_W-1:NUM_LO_W];
+    high_borrow = a[NUM_W-1:NUM_LO_W] + ~b[NUM_W-1:NUM_LO_W];
+    return low[NUM_LO_W] ? high_borrow[NUM_HI_W-1] : high[NUM_HI_W-1];
+  endfunction
+
   // With no record waiting, a stamp is judged against the resolved number
   // only once every written record has been fetched, because the resolved
   // number already counts a record still in flight.
-  logic signed [NUM_W-1:0] num_diff;
-  logic signed [NUM_W-1:0] resolved_diff;
-  logic                    match;
-  logic                    stale;
-  logic                    ahead;
-  logic                    advance;
+  logic same;
+  logic before_rec;
+  logic before_resolved;
+  logic match;
+  logic stale;
+  logic ahead;
+  logic advance;
 
-  assign num_diff = head.num - rec.num;
-  assign resolved_diff = head.num - resolved;
+  assign same = (head.num == rec.num);
+  assign before_rec = num_before(head.num, rec.num);
+  assign before_resolved = num_before(head.num, resolved);
 
-  assign match = head_valid && rec_valid && (num_diff == '0);
-  assign ahead = head_valid && rec_valid && (num_diff > 0);
-  assign stale = head_valid && (rec_valid ? (num_diff < 0) : (fetched_all && (resolved_diff < 0)));
+  assign match = head_valid && rec_valid && same;
+  assign ahead = head_valid && rec_valid && !same && !before_rec;
+  assign stale = head_valid && (rec_valid ? before_rec : (fetched_all && before_resolved));
   assign advance = match || ahead;
   assign head_pop = match || stale;
   assign rec_pop = advance;

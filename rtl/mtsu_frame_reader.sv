@@ -240,13 +240,13 @@ module mtsu_frame_reader
   logic  out_valid;
   beat_t out_beat;
 
-  mtsu_fifo #(
+  // The FIFO head is a register, so every stream output leaves a flop.
+  mtsu_fifo_reg #(
       .WIDTH($bits(beat_t)),
       .DEPTH(OFIFO_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (beat_inflight_q),
       .in_ready (ofifo_ready),
       .in_data  (beat),

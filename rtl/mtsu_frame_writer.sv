@@ -191,7 +191,7 @@ module mtsu_frame_writer
   logic         [         LEN_W:0] len_q;
   logic                            over_q;
   logic         [     BEATS_W-1:0] beats_q;
-  logic         [     BEATS_W-1:0] limit_q;
+  logic         [     BEATS_W-1:0] left_q;
   logic         [       LEN_W-1:0] max_q;
   logic         [  BUF_ADDR_W-1:0] first_q;
   logic         [       NUM_W-1:0] num_q;
@@ -256,8 +256,8 @@ module mtsu_frame_writer
   assign ending = seg_valid_q && seg_eof_q && (state_q != FR_IDLE);
   assign cand0 = is_open && ((total >= LCNT_W'(BEAT_LANES)) || (seg_eof_q && (total != '0)));
   assign cand1 = is_open && seg_eof_q && (total > LCNT_W'(BEAT_LANES));
-  assign keep0 = cand0 && (beats_q < limit_q);
-  assign keep1 = cand1 && ((beats_q + 1'b1) < limit_q);
+  assign keep0 = cand0 && (left_q != '0);
+  assign keep1 = cand1 && (left_q[BEATS_W-1:1] != '0);
   assign need = 2'(keep0) + 2'(keep1);
 
   // length saturates once the frame runs past its limit
@@ -271,7 +271,8 @@ module mtsu_frame_writer
 
   // One queue slot is always kept back for the end entry of an open frame.
   assign qfree = QCNT_W'(QUEUE_DEPTH) - qcount_q + QCNT_W'(qcount_q != '0);
-  assign buf_room = (int'(used_q) + int'(need)) <= CFG.frame_words;
+  assign buf_room = (need == 2'd2) ? (int'(used_q) < CFG.frame_words - 1)
+                  : (need == 2'd0) || (int'(used_q) < CFG.frame_words);
   assign queue_room = ending ? (qfree >= QCNT_W'((need == 2'd2) ? 2 : 1))
                              : (qfree >= QCNT_W'(need) + 1'b1);
   assign desc_room = int'(desc_used_q) < CFG.desc_depth;
@@ -359,12 +360,48 @@ module mtsu_frame_writer
   assign pop          = (qcount_q != '0);
   assign pushed_beats = (push_cnt == 2'd2) ? 2'd2 : 2'(entry0.we && (push_cnt != 2'd0));
 
+  // The occupancy is formed for every outcome from registers alone, and the
+  // drop decision only selects one, to keep it off the carry chains.
+  logic               rewind;
+  logic [        2:0] used_step;
+  logic [ FILL_W-1:0] used_less;
+  logic [ FILL_W-1:0] used_plus;
+  logic [ FILL_W-1:0] used_plus2;
+  logic [ FILL_W-1:0] used_back;
+  logic [ FILL_W-1:0] used_back_less;
+  logic [DUSED_W-1:0] desc_used_less;
+  logic [DUSED_W-1:0] desc_used_plus;
+
+  assign rewind         = drop_now || (ending && !publish && (state_q == FR_OPEN));
+  assign used_step      = {pushed_beats, buf_release};
+  assign used_less      = used_q - 1'b1;
+  assign used_plus      = used_q + 1'b1;
+  assign used_plus2     = used_q + FILL_W'(2);
+  assign used_back      = used_q - FILL_W'(beats_q);
+  assign used_back_less = used_q + ~FILL_W'(beats_q);
+  assign desc_used_less = desc_used_q - 1'b1;
+  assign desc_used_plus = desc_used_q + 1'b1;
+
   always_comb begin
-    used_next = used_q + FILL_W'(pushed_beats) - FILL_W'(buf_release);
-    if (drop_now || (ending && !publish && (state_q == FR_OPEN))) begin
-      used_next = used_next - FILL_W'(beats_q);
+    if (rewind) begin
+      used_next = buf_release ? used_back_less : used_back;
+    end else begin
+      case (used_step)
+        3'b001:  used_next = used_less;
+        3'b010:  used_next = used_plus;
+        3'b100:  used_next = used_plus2;
+        3'b101:  used_next = used_plus;
+        default: used_next = used_q;
+      endcase
     end
-    desc_used_next = desc_used_q + DUSED_W'(publish) - DUSED_W'(desc_release);
+
+    if (publish == desc_release) begin
+      desc_used_next = desc_used_q;
+    end else if (publish) begin
+      desc_used_next = desc_used_plus;
+    end else begin
+      desc_used_next = desc_used_less;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -374,7 +411,7 @@ module mtsu_frame_writer
       len_q       <= '0;
       over_q      <= 1'b0;
       beats_q     <= '0;
-      limit_q     <= '0;
+      left_q      <= '0;
       max_q       <= '0;
       first_q     <= '0;
       num_q       <= '0;
@@ -398,6 +435,7 @@ module mtsu_frame_writer
           len_q   <= over_next ? len_q : len_sum;
           over_q  <= over_next;
           beats_q <= beats_next;
+          left_q  <= left_q - BEATS_W'(need);
         end
 
         if (seg_sof_q) begin
@@ -407,7 +445,7 @@ module mtsu_frame_writer
           over_q  <= 1'b0;
           beats_q <= '0;
           max_q   <= max_eff;
-          limit_q <= BEATS_W'(({1'b0, max_eff} + (LEN_W + 1)'(31)) >> 5);
+          left_q  <= BEATS_W'(({1'b0, max_eff} + (LEN_W + 1)'(31)) >> 5);
           first_q <= alloc_next;
           num_q   <= seg_num_q;
         end
@@ -456,12 +494,22 @@ module mtsu_frame_writer
   // Buffer and end record writes
   // ==========================================================================
 
-  entry_t                   head;
-  logic   [AXIS_DATA_W-1:0] head_data;
-  logic   [      PAR_W-1:0] parity;
-  logic   [DESC_ADDR_W-1:0] end_idx_q;
-  logic                     end_lap_q;
-  logic   [      NUM_W-1:0] resolved_q;
+  // The queue head passes a register on its way to the RAMs, so every RAM
+  // input leaves a flop. The end pointer and the resolved number move with
+  // the registered end record write, which keeps the committer from reading
+  // a record before it is written.
+  entry_t                     head;
+  logic     [AXIS_DATA_W-1:0] head_data;
+  logic     [      PAR_W-1:0] parity;
+  logic                       buf_we_q;
+  logic     [ BUF_ADDR_W-1:0] buf_waddr_q;
+  logic     [      RAM_W-1:0] buf_wdata_q;
+  logic                       end_we_q;
+  logic                       last_q;
+  end_rec_t                   rec_q;
+  logic     [DESC_ADDR_W-1:0] end_idx_q;
+  logic                       end_lap_q;
+  logic     [      NUM_W-1:0] resolved_q;
 
   assign head      = queue_q[qrd_q];
   assign head_data = head.data;
@@ -472,12 +520,32 @@ module mtsu_frame_writer
     end
   end
 
-  assign buf_we    = pop && head.we;
-  assign buf_waddr = head.addr;
-  assign buf_wdata = {parity, head_data};
-  assign end_we    = pop && head.last && head.publish;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_we_q <= 1'b0;
+      end_we_q <= 1'b0;
+      last_q   <= 1'b0;
+    end else begin
+      buf_we_q <= pop && head.we;
+      end_we_q <= pop && head.last && head.publish;
+      last_q   <= pop && head.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      buf_waddr_q <= head.addr;
+      buf_wdata_q <= {parity, head_data};
+      rec_q       <= head.rec;
+    end
+  end
+
+  assign buf_we    = buf_we_q;
+  assign buf_waddr = buf_waddr_q;
+  assign buf_wdata = buf_wdata_q;
+  assign end_we    = end_we_q;
   assign end_waddr = end_idx_q;
-  assign end_wdata = head.rec;
+  assign end_wdata = rec_q;
   assign end_ptr   = {end_lap_q, end_idx_q};
   assign resolved  = resolved_q;
 
@@ -495,8 +563,8 @@ module mtsu_frame_writer
           end_idx_q <= end_idx_q + 1'b1;
         end
       end
-      if (pop && head.last) begin
-        resolved_q <= head.rec.num + 1'b1;
+      if (last_q) begin
+        resolved_q <= rec_q.num + 1'b1;
       end
     end
   end
@@ -509,6 +577,8 @@ module mtsu_frame_writer
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(qcount_q) + int'(push_cnt) - int'(pop) <= QUEUE_DEPTH);
+  a_rewind_no_push :
+  assert property (@(posedge clk) disable iff (!rst_n) rewind |-> pushed_beats == '0);
   a_buf_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(used_q) <= CFG.frame_words);
   a_desc_count :

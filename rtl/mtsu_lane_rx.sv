@@ -306,17 +306,17 @@ module mtsu_lane_rx
 
 `ifndef SYNTHESIS
   // verilog_format: off
-  a_fifo_room: assert property (@(posedge lane_clk) disable iff (!link_lane_rst_n)
+  a_fifo_room: assert property (@(posedge lane_clk) disable iff (!link_lane_rst_n || !lane_rst_n)
     gb_valid |-> !fifo_full);
   a_gray_step: assert property (@(posedge lane_clk) disable iff (!lane_side_rst_n)
     $past(lane_side_rst_n) |-> $countones(gray_q ^ $past(gray_q)) == 1);
-  a_cfg_stable: assert property (@(posedge clk) disable iff (!link_core_rst_n)
+  a_cfg_stable: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
     !cfg_idle |=> $stable(cfg_hold_q));
-  a_req_toggle: assert property (@(posedge clk) disable iff (!link_core_rst_n)
+  a_req_toggle: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
     $changed(req_q) |-> $past(cfg_idle));
-  a_take_once: assert property (@(posedge lane_clk) disable iff (!link_lane_rst_n)
+  a_take_once: assert property (@(posedge lane_clk) disable iff (!link_lane_rst_n || !lane_rst_n)
     take |=> !take);
-  a_blk_known: assert property (@(posedge clk) disable iff (!link_core_rst_n)
+  a_blk_known: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
     blk_valid |-> !$isunknown(blk));
   a_no_blk_in_reset: assert property (@(posedge clk)
     !rst_n |=> !blk_valid);

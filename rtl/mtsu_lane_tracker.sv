@@ -37,8 +37,9 @@ module mtsu_lane_tracker
   // frequency state: core cycles per lane cycle, 40 fraction bits
   localparam int FREQ_W = 42;
   localparam int FREQ_FRAC_W = 40;
-  localparam int FREQ_LO_W = 21;
-  localparam int FREQ_HI_W = FREQ_W - FREQ_LO_W;
+  localparam int FREQ_LO_W = 14;
+  localparam int FREQ_MID_W = 14;
+  localparam int FREQ_HI_W = FREQ_W - FREQ_LO_W - FREQ_MID_W;
 
   // multiply operands: frequency as 1.23, rate as 1.31
   localparam int MF_W = 24;
@@ -48,7 +49,7 @@ module mtsu_lane_tracker
 
   localparam int RESID_SHIFT = 10;
   localparam int SETTLE_W = 20;
-  localparam int RUN_W = 2;
+  localparam int SAME_RUN_W = 2;
 
   // cycles after reset before the first sample is used, which covers the
   // synchronizer and the first period from the multiply
@@ -101,6 +102,7 @@ module mtsu_lane_tracker
   logic               v1_q;
   logic [CYCLE_W-1:0] cnt1_q;
   logic [  SEG_W-1:0] elo1_q;
+  logic [  SEG_W-1:0] ndelta1_q;
 
   mtsu_sync #(
       .WIDTH (CYCLE_W),
@@ -119,14 +121,16 @@ module mtsu_lane_tracker
       tb_lo_q <= '0;
       prime_q <= '0;
       v1_q    <= 1'b0;
-      cnt1_q  <= '0;
-      elo1_q  <= '0;
+      cnt1_q    <= '0;
+      elo1_q    <= '0;
+      ndelta1_q <= '0;
     end else begin
       tb_lo_q <= tb[SEG_W-1:0];
       prime_q <= {prime_q[PRIME-2:0], 1'b1};
       v1_q    <= prime_q[PRIME-1];
-      cnt1_q  <= gray2bin(gray_sync);
-      elo1_q  <= tb_lo_q;
+      cnt1_q    <= gray2bin(gray_sync);
+      elo1_q    <= tb_lo_q;
+      ndelta1_q <= elo1_q - tb_lo_q;
     end
   end
 
@@ -134,34 +138,49 @@ module mtsu_lane_tracker
   // Step classification
   // ==========================================================================
 
-  logic               v2_q;
-  logic               adv2_q;
-  logic               same2_q;
-  logic               jump2_q;
-  logic [CYCLE_W-1:0] cnt2_q;
-  logic [  SEG_W-1:0] elo2_q;
-  logic [  SEG_W-1:0] delta2_q;
-  logic [CYCLE_W-1:0] cnt_step;
+  logic                 v2_q;
+  logic                 adv2_q;
+  logic                 same2_q;
+  logic                 jump2_q;
+  logic   [CYCLE_W-1:0] cnt2_q;
+  logic   [CYCLE_W-1:0] cnt2_next_q;
+  logic   [  SEG_W-1:0] elo2_q;
+  phase_t               period_q;
+  phase_t               base2_q;
+  phase_t               ndelta1_ph;
+  logic                 both;
+  logic                 adv;
+  logic                 same;
 
-  assign cnt_step = cnt1_q - cnt2_q;
+  // Steps are classified by equality with the last count and its successor.
+  // The loop increment less the correction is selected here, a stage early,
+  // so that only one add follows in the loop. It therefore takes the period
+  // one cycle older, which makes no difference to a period that moves by
+  // parts per billion.
+  assign both       = v1_q && v2_q;
+  assign adv        = both && (cnt1_q == cnt2_next_q);
+  assign same       = both && (cnt1_q == cnt2_q);
+  assign ndelta1_ph = phase_t'({ndelta1_q[PH_W-3:0], 2'b00});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v2_q     <= 1'b0;
-      adv2_q   <= 1'b0;
-      same2_q  <= 1'b0;
-      jump2_q  <= 1'b0;
-      cnt2_q   <= '0;
-      elo2_q   <= '0;
-      delta2_q <= '0;
+      v2_q        <= 1'b0;
+      adv2_q      <= 1'b0;
+      same2_q     <= 1'b0;
+      jump2_q     <= 1'b0;
+      cnt2_q      <= '0;
+      cnt2_next_q <= '0;
+      elo2_q      <= '0;
+      base2_q     <= '0;
     end else begin
-      v2_q     <= v1_q;
-      adv2_q   <= v1_q && v2_q && (cnt_step == CYCLE_W'(1));
-      same2_q  <= v1_q && v2_q && (cnt_step == '0);
-      jump2_q  <= v1_q && v2_q && (cnt_step != CYCLE_W'(1)) && (cnt_step != '0);
-      cnt2_q   <= cnt1_q;
-      elo2_q   <= elo1_q;
-      delta2_q <= elo1_q - elo2_q;
+      v2_q        <= v1_q;
+      adv2_q      <= adv;
+      same2_q     <= same;
+      jump2_q     <= both && !adv && !same;
+      cnt2_q      <= cnt1_q;
+      cnt2_next_q <= cnt1_q + 1'b1;
+      elo2_q      <= elo1_q;
+      base2_q     <= adv ? period_q + ndelta1_ph : ndelta1_ph;
     end
   end
 
@@ -169,18 +188,18 @@ module mtsu_lane_tracker
   // Acquisition control
   // ==========================================================================
 
-  trk_state_e                state_q;
-  logic       [   RUN_W-1:0] same_run_q;
-  logic       [SETTLE_W-1:0] settle_q;
-  logic                      lost_q;
-  logic                      init;
-  logic                      run;
-  logic                      restart;
-  logic                      freeze;
-  logic                      reacq_q;
-  logic                      jump_q;
+  trk_state_e                  state_q;
+  logic       [SAME_RUN_W-1:0] same_run_q;
+  logic       [  SETTLE_W-1:0] settle_q;
+  logic                        lost_q;
+  logic                        init;
+  logic                        run;
+  logic                        restart;
+  logic                        freeze;
+  logic                        reacq_q;
+  logic                        jump_q;
 
-  assign freeze  = same2_q && (same_run_q == RUN_W'(2));
+  assign freeze  = same2_q && (same_run_q == SAME_RUN_W'(2));
   assign restart = jump2_q || lost_q;
 
   always_comb begin
@@ -210,7 +229,7 @@ module mtsu_lane_tracker
 
       if (!same2_q) begin
         same_run_q <= '0;
-      end else if (same_run_q != RUN_W'(2)) begin
+      end else if (same_run_q != SAME_RUN_W'(2)) begin
         same_run_q <= same_run_q + 1'b1;
       end
 
@@ -236,8 +255,8 @@ module mtsu_lane_tracker
   // Phase loop
   // ==========================================================================
 
-  phase_t               period_q;
   phase_t               half_q;
+  phase_t               neg_half_q;
   logic   [   UI_W-1:0] ui_q;
   phase_t               corr_q;
   phase_t               inc3_q;
@@ -247,7 +266,6 @@ module mtsu_lane_tracker
   logic   [  SEG_W-1:0] elo3_q;
   logic   [   UI_W-1:0] ui3_q;
   logic                 acq3_q;
-  phase_t               delta_ph;
 
   phase_t               ph4_q;
   logic                 run4_q;
@@ -261,9 +279,6 @@ module mtsu_lane_tracker
   logic   [        2:0] blank_q;
   logic                 live;
 
-  // time-base step in loop units
-  assign delta_ph = phase_t'({delta2_q[PH_W-3:0], 2'b00});
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inc3_q  <= '0;
@@ -274,7 +289,7 @@ module mtsu_lane_tracker
       ui3_q   <= '0;
       acq3_q  <= 1'b0;
     end else begin
-      inc3_q  <= (adv2_q ? period_q : '0) - delta_ph + corr_q;
+      inc3_q  <= run ? base2_q + corr_q : '0;
       init3_q <= init;
       run3_q  <= run;
       cnt3_q  <= cnt2_q;
@@ -294,9 +309,11 @@ module mtsu_lane_tracker
       ui4_q  <= '0;
       acq4_q <= 1'b0;
     end else begin
+      // The increment is zero while the loop is held, so that the run
+      // flag stays off the adder.
       if (init3_q) begin
-        ph4_q <= -half_q;
-      end else if (run3_q) begin
+        ph4_q <= neg_half_q;
+      end else begin
         ph4_q <= ph4_q + inc3_q;
       end
       run4_q <= run3_q;
@@ -315,7 +332,7 @@ module mtsu_lane_tracker
       run5_q  <= 1'b0;
       blank_q <= '0;
     end else begin
-      err5_q  <= -ph4_q - half_q;
+      err5_q  <= neg_half_q - ph4_q;
       run5_q  <= run4_q;
       blank_q <= init ? '1 : (blank_q >> 1);
     end
@@ -360,108 +377,153 @@ module mtsu_lane_tracker
   // Frequency integrator
   // ==========================================================================
 
-  // The high segment lags the low one by a cycle and takes its carry then.
-  logic [FREQ_LO_W-1:0] freq_lo_q;
-  logic [FREQ_HI_W-1:0] freq_hi_q;
-  logic                 freq_cy_q;
-  logic [FREQ_HI_W-1:0] step_hi_q;
-  logic [FREQ_LO_W-1:0] freq_lo_d_q;
-  logic [  FREQ_LO_W:0] freq_lo_sum;
-  logic [   FREQ_W-1:0] step_ext;
-  logic [   FREQ_W-1:0] freq_res;
+  // Each segment lags the one below by a cycle and takes its carry then.
+  localparam int FREQ_UP_W = FREQ_W - FREQ_LO_W;
 
-  assign step_ext    = FREQ_W'(step6_q);
-  assign freq_lo_sum = {1'b0, freq_lo_q} + {1'b0, step_ext[FREQ_LO_W-1:0]};
+  logic [ FREQ_LO_W-1:0] freq_lo_q;
+  logic [FREQ_MID_W-1:0] freq_mid_q;
+  logic [ FREQ_HI_W-1:0] freq_hi_q;
+  logic                  freq_cy_q;
+  logic                  freq_mid_cy_q;
+  logic [FREQ_MID_W-1:0] step_mid_q;
+  logic [ FREQ_HI_W-1:0] step_top_q;
+  logic [ FREQ_HI_W-1:0] step_hi_q;
+  logic [ FREQ_LO_W-1:0] freq_lo_d_q;
+  logic [ FREQ_LO_W-1:0] freq_lo_dd_q;
+  logic [FREQ_MID_W-1:0] freq_mid_d_q;
+  logic [   FREQ_LO_W:0] freq_lo_sum;
+  logic [  FREQ_MID_W:0] freq_mid_sum;
+  logic [    FREQ_W-1:0] step_ext;
+  logic [ FREQ_UP_W-1:0] step_up;
+  logic [    FREQ_W-1:0] freq_res;
+
+  assign step_ext     = FREQ_W'(step6_q);
+  assign step_up      = step_ext[FREQ_W-1:FREQ_LO_W];
+  assign freq_lo_sum  = {1'b0, freq_lo_q} + {1'b0, step_ext[FREQ_LO_W-1:0]};
+  assign freq_mid_sum = {1'b0, freq_mid_q} + {1'b0, step_mid_q} + (FREQ_MID_W + 1)'(freq_cy_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freq_lo_q   <= FREQ_NOMINAL[FREQ_LO_W-1:0];
-      freq_hi_q   <= FREQ_NOMINAL[FREQ_W-1:FREQ_LO_W];
-      freq_cy_q   <= 1'b0;
-      step_hi_q   <= '0;
-      freq_lo_d_q <= FREQ_NOMINAL[FREQ_LO_W-1:0];
+      freq_lo_q     <= FREQ_NOMINAL[FREQ_LO_W-1:0];
+      freq_mid_q    <= FREQ_NOMINAL[FREQ_UP_W-1:FREQ_LO_W];
+      freq_hi_q     <= FREQ_NOMINAL[FREQ_W-1:FREQ_UP_W];
+      freq_cy_q     <= 1'b0;
+      freq_mid_cy_q <= 1'b0;
+      step_mid_q    <= '0;
+      step_top_q    <= '0;
+      step_hi_q     <= '0;
+      freq_lo_d_q   <= FREQ_NOMINAL[FREQ_LO_W-1:0];
+      freq_lo_dd_q  <= FREQ_NOMINAL[FREQ_LO_W-1:0];
+      freq_mid_d_q  <= FREQ_NOMINAL[FREQ_UP_W-1:FREQ_LO_W];
     end else if (init3_q) begin
-      freq_lo_q   <= FREQ_NOMINAL[FREQ_LO_W-1:0];
-      freq_hi_q   <= FREQ_NOMINAL[FREQ_W-1:FREQ_LO_W];
-      freq_cy_q   <= 1'b0;
-      step_hi_q   <= '0;
-      freq_lo_d_q <= FREQ_NOMINAL[FREQ_LO_W-1:0];
+      freq_lo_q     <= FREQ_NOMINAL[FREQ_LO_W-1:0];
+      freq_mid_q    <= FREQ_NOMINAL[FREQ_UP_W-1:FREQ_LO_W];
+      freq_hi_q     <= FREQ_NOMINAL[FREQ_W-1:FREQ_UP_W];
+      freq_cy_q     <= 1'b0;
+      freq_mid_cy_q <= 1'b0;
+      step_mid_q    <= '0;
+      step_top_q    <= '0;
+      step_hi_q     <= '0;
+      freq_lo_d_q   <= FREQ_NOMINAL[FREQ_LO_W-1:0];
+      freq_lo_dd_q  <= FREQ_NOMINAL[FREQ_LO_W-1:0];
+      freq_mid_d_q  <= FREQ_NOMINAL[FREQ_UP_W-1:FREQ_LO_W];
     end else begin
       if (run6_q) begin
-        freq_lo_q <= freq_lo_sum[FREQ_LO_W-1:0];
-        freq_cy_q <= freq_lo_sum[FREQ_LO_W];
-        step_hi_q <= step_ext[FREQ_W-1:FREQ_LO_W];
+        freq_lo_q  <= freq_lo_sum[FREQ_LO_W-1:0];
+        freq_cy_q  <= freq_lo_sum[FREQ_LO_W];
+        step_mid_q <= step_up[FREQ_MID_W-1:0];
+        step_top_q <= step_up[FREQ_UP_W-1:FREQ_MID_W];
       end else begin
-        freq_cy_q <= 1'b0;
-        step_hi_q <= '0;
+        freq_cy_q  <= 1'b0;
+        step_mid_q <= '0;
+        step_top_q <= '0;
       end
-      freq_hi_q   <= freq_hi_q + step_hi_q + FREQ_HI_W'(freq_cy_q);
-      freq_lo_d_q <= freq_lo_q;
+      freq_mid_q    <= freq_mid_sum[FREQ_MID_W-1:0];
+      freq_mid_cy_q <= freq_mid_sum[FREQ_MID_W];
+      step_hi_q     <= step_top_q;
+      freq_hi_q     <= freq_hi_q + step_hi_q + FREQ_HI_W'(freq_mid_cy_q);
+      freq_lo_d_q   <= freq_lo_q;
+      freq_lo_dd_q  <= freq_lo_d_q;
+      freq_mid_d_q  <= freq_mid_q;
     end
   end
 
-  assign freq_res = {freq_hi_q, freq_lo_d_q};
+  assign freq_res = {freq_hi_q, freq_mid_d_q, freq_lo_dd_q};
 
   // ==========================================================================
   // Period multiply
   // ==========================================================================
 
-  // Frequency 1.23 times rate 1.31. Byte by byte products are formed first,
-  // joined into bytes of the frequency times halves of the rate, paired into
-  // four 16-bit partial products, then summed in 16-bit digits.
+  // Frequency 1.23 times rate 1.31. Nibble by byte products are formed
+  // first and joined into byte by byte products, then into bytes of the
+  // frequency times halves of the rate, paired into four 16-bit partial
+  // products, then summed in 16-bit digits.
   localparam int F_BYTES = MF_W / 8;
   localparam int R_BYTES = MR_W / 8;
+  localparam int F_NIBBLES = MF_W / 4;
 
-  logic [   MF_W-1:0]                    mul_f;
-  logic [F_BYTES-1:0][R_BYTES-1:0][15:0] byte_q;
-  logic [       23:0]                    q00_q;
-  logic [       23:0]                    q10_q;
-  logic [       23:0]                    q20_q;
-  logic [       23:0]                    q01_q;
-  logic [       23:0]                    q11_q;
-  logic [       23:0]                    q21_q;
-  logic [       31:0]                    pp_ll_q;
-  logic [       31:0]                    pp_lh_q;
-  logic [       23:0]                    pp_hl_q;
-  logic [       23:0]                    pp_hh_q;
-  logic [       15:0]                    dig0_q;
-  logic [       17:0]                    dig1_q;
-  logic [       17:0]                    dig2_q;
-  logic [        7:0]                    dig3_q;
-  logic [       15:0]                    res0_q;
-  logic [       15:0]                    res1_q;
-  logic [       17:0]                    res2_q;
-  logic [        7:0]                    res3_q;
-  logic [   MP_W-1:0]                    prod;
-
-  assign mul_f = freq_res[FREQ_FRAC_W:FREQ_FRAC_W-MF_W+1];
+  logic [     MF_W-1:0]                    mul_f_q;
+  logic [F_NIBBLES-1:0][R_BYTES-1:0][11:0] nibble_q;
+  logic [  F_BYTES-1:0][R_BYTES-1:0][15:0] byte_q;
+  logic [         23:0]                    q00_q;
+  logic [         23:0]                    q10_q;
+  logic [         23:0]                    q20_q;
+  logic [         23:0]                    q01_q;
+  logic [         23:0]                    q11_q;
+  logic [         23:0]                    q21_q;
+  logic [         31:0]                    pp_ll_q;
+  logic [         31:0]                    pp_lh_q;
+  logic [         23:0]                    pp_hl_q;
+  logic [         23:0]                    pp_hh_q;
+  logic [         15:0]                    dig0_q;
+  logic [         17:0]                    dig1_q;
+  logic [         17:0]                    dig2_q;
+  logic [          7:0]                    dig3_q;
+  logic [         15:0]                    res0_q;
+  logic [         15:0]                    res1_q;
+  logic [         17:0]                    res2_q;
+  logic [          7:0]                    res3_q;
+  logic [     MP_W-1:0]                    prod;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      byte_q  <= '0;
-      q00_q   <= '0;
-      q10_q   <= '0;
-      q20_q   <= '0;
-      q01_q   <= '0;
-      q11_q   <= '0;
-      q21_q   <= '0;
-      pp_ll_q <= '0;
-      pp_lh_q <= '0;
-      pp_hl_q <= '0;
-      pp_hh_q <= '0;
-      dig0_q  <= '0;
-      dig1_q  <= '0;
-      dig2_q  <= '0;
-      dig3_q  <= '0;
-      res0_q  <= '0;
-      res1_q  <= '0;
-      res2_q  <= '0;
-      res3_q  <= '0;
+      mul_f_q  <= '0;
+      nibble_q <= '0;
+      byte_q   <= '0;
+      q00_q    <= '0;
+      q10_q    <= '0;
+      q20_q    <= '0;
+      q01_q    <= '0;
+      q11_q    <= '0;
+      q21_q    <= '0;
+      pp_ll_q  <= '0;
+      pp_lh_q  <= '0;
+      pp_hl_q  <= '0;
+      pp_hh_q  <= '0;
+      dig0_q   <= '0;
+      dig1_q   <= '0;
+      dig2_q   <= '0;
+      dig3_q   <= '0;
+      res0_q   <= '0;
+      res1_q   <= '0;
+      res2_q   <= '0;
+      res3_q   <= '0;
     end else begin
+      // The frequency operand has a register of its own, so that the
+      // integrator flops do not also drive the whole multiplier.
+      mul_f_q <= freq_res[FREQ_FRAC_W:FREQ_FRAC_W-MF_W+1];
+
+      // nibble by byte products
+      for (int i = 0; i < F_NIBBLES; i++) begin
+        for (int k = 0; k < R_BYTES; k++) begin
+          nibble_q[i][k] <= mul_f_q[4*i+:4] * rate_mul_q[8*k+:8];
+        end
+      end
+
       // byte by byte products
       for (int i = 0; i < F_BYTES; i++) begin
         for (int k = 0; k < R_BYTES; k++) begin
-          byte_q[i][k] <= mul_f[8*i+:8] * rate_mul_q[8*k+:8];
+          byte_q[i][k] <= 16'(nibble_q[2*i][k]) + {nibble_q[2*i+1][k], 4'h0};
         end
       end
 
@@ -497,13 +559,15 @@ module mtsu_lane_tracker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      period_q <= '0;
-      half_q   <= '0;
-      ui_q     <= '0;
+      period_q   <= '0;
+      half_q     <= '0;
+      neg_half_q <= '0;
+      ui_q       <= '0;
     end else begin
-      period_q <= phase_t'(prod[MP_W-1:MP_FRAC-PH_FRAC_W]);
-      half_q   <= phase_t'(prod[MP_W-1:MP_FRAC-PH_FRAC_W+1]);
-      ui_q     <= prod[MP_W-1:MP_FRAC-(UI_FRAC_W-6)];
+      period_q   <= phase_t'(prod[MP_W-1:MP_FRAC-PH_FRAC_W]);
+      half_q     <= phase_t'(prod[MP_W-1:MP_FRAC-PH_FRAC_W+1]);
+      neg_half_q <= -half_q;
+      ui_q       <= prod[MP_W-1:MP_FRAC-(UI_FRAC_W-6)];
     end
   end
 
@@ -511,32 +575,58 @@ module mtsu_lane_tracker
   // Residual monitor
   // ==========================================================================
 
-  // The filtered error is updated from a difference taken one cycle earlier,
-  // which keeps each add to one stage and is harmless at this time constant.
-  phase_t            resid_q;
-  phase_t            resid_diff_q;
-  phase_t            resid_next;
-  logic   [PH_W-1:0] resid_abs_q;
-  logic              resid_bad_q;
+  // The filter adds in two halves, the upper taking the carry a cycle later,
+  // and its value is updated from a difference taken from the realigned
+  // halves. Both lags are harmless at this time constant.
+  localparam int RESID_LO_W = PH_W / 2;
+  localparam int RESID_HI_W = PH_W - RESID_LO_W;
 
-  assign resid_next = err5_q - resid_q;
+  logic   [RESID_LO_W-1:0] resid_lo_q;
+  logic   [RESID_LO_W-1:0] resid_lo_d_q;
+  logic   [RESID_HI_W-1:0] resid_hi_q;
+  logic                    resid_cy_q;
+  logic   [RESID_HI_W-1:0] resid_inc_hi_q;
+  logic   [  RESID_LO_W:0] resid_lo_sum;
+  phase_t                  resid_inc;
+  phase_t                  resid;
+  phase_t                  resid_diff_q;
+  phase_t                  resid_next;
+  logic   [      PH_W-1:0] resid_abs_q;
+  logic                    resid_bad_q;
+
+  assign resid        = {resid_hi_q, resid_lo_d_q};
+  assign resid_next   = err5_q - resid;
+  assign resid_inc    = resid_diff_q >>> RESID_SHIFT;
+  assign resid_lo_sum = {1'b0, resid_lo_q} + {1'b0, resid_inc[RESID_LO_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resid_q      <= '0;
-      resid_diff_q <= '0;
-      resid_abs_q  <= '0;
-      resid_bad_q  <= 1'b0;
+      resid_lo_q     <= '0;
+      resid_lo_d_q   <= '0;
+      resid_hi_q     <= '0;
+      resid_cy_q     <= 1'b0;
+      resid_inc_hi_q <= '0;
+      resid_diff_q   <= '0;
+      resid_abs_q    <= '0;
+      resid_bad_q    <= 1'b0;
     end else if (init3_q) begin
-      resid_q      <= '0;
-      resid_diff_q <= '0;
-      resid_abs_q  <= '0;
-      resid_bad_q  <= 1'b0;
+      resid_lo_q     <= '0;
+      resid_lo_d_q   <= '0;
+      resid_hi_q     <= '0;
+      resid_cy_q     <= 1'b0;
+      resid_inc_hi_q <= '0;
+      resid_diff_q   <= '0;
+      resid_abs_q    <= '0;
+      resid_bad_q    <= 1'b0;
     end else begin
-      resid_diff_q <= live ? resid_next : '0;
-      resid_q      <= resid_q + (resid_diff_q >>> RESID_SHIFT);
-      resid_abs_q  <= resid_q[PH_W-1] ? -resid_q : resid_q;
-      resid_bad_q  <= resid_abs_q[PH_W-1:PH_FRAC_W-TB_FRAC_W] > (PH_W - 2)'(cfg_q.resid_thresh);
+      resid_diff_q   <= live ? resid_next : '0;
+      resid_lo_q     <= resid_lo_sum[RESID_LO_W-1:0];
+      resid_cy_q     <= resid_lo_sum[RESID_LO_W];
+      resid_inc_hi_q <= resid_inc[PH_W-1:RESID_LO_W];
+      resid_hi_q     <= resid_hi_q + resid_inc_hi_q + RESID_HI_W'(resid_cy_q);
+      resid_lo_d_q   <= resid_lo_q;
+      resid_abs_q    <= resid[PH_W-1] ? -resid : resid;
+      resid_bad_q    <= resid_abs_q[PH_W-1:PH_FRAC_W-TB_FRAC_W] > (PH_W - 2)'(cfg_q.resid_thresh);
     end
   end
 
@@ -547,7 +637,15 @@ module mtsu_lane_tracker
   // t_last is the time base at the sampling edge plus the loop phase. The
   // upper time-base bits are taken from the current tb, less one where its
   // low segment has wrapped since the sample.
-  logic signed [SEG_W+1:0] lo_sum;
+  localparam int LH_W = SEG_W / 2;
+
+  logic        [SEG_W-1:0] ph_lo;
+  logic        [   LH_W:0] lo_low_sum;
+  logic        [   LH_W:0] lo_high_sum;
+  logic        [   LH_W:0] lo_high_diff;
+  logic        [SEG_W-1:0] lo_sum;
+  logic                    lo_carry;
+  logic        [      1:0] lo_borrow;
   logic                    lo_wrap;
   logic        [SEG_W-1:0] lo1_q;
   logic signed [      2:0] cy1_q;
@@ -564,8 +662,21 @@ module mtsu_lane_tracker
   trk_t                    out2_q;
   trk_t                    out3_q;
 
-  assign lo_sum  = $signed({2'b00, elo4_q}) + (SEG_W + 2)'(ph4_q >>> (PH_FRAC_W - TB_FRAC_W));
+  // The low segment is a carry-select add. Its upper half is formed both as
+  // a sum and, for an incoming carry, as a difference with the complement
+  // (x - ~y = x + y + 1, with the carry out inverted), so that the two are
+  // never merged into one chain. The net carry is the adder carry less the
+  // phase sign and the wrap, which are ready early.
+  assign ph_lo = SEG_W'(ph4_q >>> (PH_FRAC_W - TB_FRAC_W));
+  assign lo_low_sum = {1'b0, elo4_q[LH_W-1:0]} + {1'b0, ph_lo[LH_W-1:0]};
+  assign lo_high_sum = {1'b0, elo4_q[SEG_W-1:LH_W]} + {1'b0, ph_lo[SEG_W-1:LH_W]};
+  assign lo_high_diff = {1'b0, elo4_q[SEG_W-1:LH_W]} - {1'b0, ~ph_lo[SEG_W-1:LH_W]};
+  assign lo_sum = {
+    lo_low_sum[LH_W] ? lo_high_diff[LH_W-1:0] : lo_high_sum[LH_W-1:0], lo_low_sum[LH_W-1:0]
+  };
+  assign lo_carry = lo_low_sum[LH_W] ? !lo_high_diff[LH_W] : lo_high_sum[LH_W];
   assign lo_wrap = tb[SEG_W-1:0] < elo4_q;
+  assign lo_borrow = 2'(ph4_q[PH_W-1]) + 2'(lo_wrap);
 
   // The carries out of the middle segment and of its low half are decoded
   // from their values, because the incoming carry is only -2 to +1. This
@@ -607,8 +718,8 @@ module mtsu_lane_tracker
       out3_q <= TRK_RESET;
     end else begin
       // low segment and net carry
-      lo1_q           <= lo_sum[SEG_W-1:0];
-      cy1_q           <= 3'($signed(lo_sum[SEG_W+1:SEG_W])) - 3'(lo_wrap);
+      lo1_q           <= lo_sum;
+      cy1_q           <= lo_carry ? 3'sd1 - 3'(lo_borrow) : -3'(lo_borrow);
       up1_q           <= tb[TB_W-1:SEG_W];
 
       out1_q.c_last   <= cnt4_q;
@@ -634,7 +745,7 @@ module mtsu_lane_tracker
 
   // bits below the used precision
   logic unused_bits;
-  assign unused_bits = ^{rate[RATE_W-1:RATE_FRAC_W+1], rate[RATE_FRAC_W-MR_W:0], delta2_q[SEG_W-1:PH_W-2], step6_q[STEP_W-1:FREQ_W],
+  assign unused_bits = ^{rate[RATE_W-1:RATE_FRAC_W+1], rate[RATE_FRAC_W-MR_W:0], ndelta1_q[SEG_W-1:PH_W-2], step6_q[STEP_W-1:FREQ_W],
                          freq_res[FREQ_W-1], freq_res[FREQ_FRAC_W-MF_W:0], prod[MP_FRAC-(UI_FRAC_W-6)-1:0],
                          resid_abs_q[PH_FRAC_W-TB_FRAC_W-1:0]};
 
@@ -667,7 +778,7 @@ module mtsu_lane_tracker
 
   a_restart_nominal_freq :
   assert property (@(posedge clk) disable iff (!rst_n) init3_q ##1 !init3_q |=> freq_hi_q ==
-      FREQ_NOMINAL[FREQ_W-1:FREQ_LO_W]);
+      FREQ_NOMINAL[FREQ_W-1:FREQ_UP_W]);
 `endif
 
 endmodule

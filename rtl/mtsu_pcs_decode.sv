@@ -27,12 +27,12 @@ module mtsu_pcs_decode
   localparam int FIFO_DEPTH = 2;
   localparam int BLK_IDX_W = $clog2(WORD_BLOCKS);
   localparam int BYTES_W = 3;
-  localparam int CODE_W = 7;
+  localparam int CTL_CODE_W = 7;
   localparam int CODES = 8;
   localparam int TYPE_W = 8;
 
-  localparam logic [CODE_W-1:0] CODE_IDLE = 7'h00;
-  localparam logic [CODE_W-1:0] CODE_LPI = 7'h06;
+  localparam logic [CTL_CODE_W-1:0] CODE_IDLE = 7'h00;
+  localparam logic [CTL_CODE_W-1:0] CODE_LPI = 7'h06;
 
   typedef enum logic [2:0] {
     CLS_NONE,
@@ -126,8 +126,8 @@ module mtsu_pcs_decode
     for (int i = 0; i < WORD_BLOCKS; i++) begin
       bad_code[i] = 1'b0;
       for (int c = 0; c < CODES; c++) begin
-        if ((plain[i][TYPE_W+CODE_W*c+:CODE_W] != CODE_IDLE) &&
-            (plain[i][TYPE_W+CODE_W*c+:CODE_W] != CODE_LPI)) begin
+        if ((plain[i][TYPE_W+CTL_CODE_W*c+:CTL_CODE_W] != CODE_IDLE) &&
+            (plain[i][TYPE_W+CTL_CODE_W*c+:CTL_CODE_W] != CODE_LPI)) begin
           bad_code[i] = 1'b1;
         end
       end

@@ -36,7 +36,7 @@ module mtsu_tod_pps
   localparam int REM_W = 24;
   localparam int DREM_W = 20;
   localparam int DIV_W = 5;
-  localparam int CODE_W = 8;
+  localparam int DLY_CODE_W = 8;
 
   // the rise and the fall are decided three cycles after their sample
   localparam int DETECT = 3;
@@ -269,13 +269,13 @@ module mtsu_tod_pps
 
   // floor(rem / delay_step) by shift and subtract, quotient bits shifted in
   // from the top. A first test against delay_step x 256 saturates the code.
-  logic [DREM_W-1:0] div_rem_q;
-  logic [ REM_W-1:0] step_sh_q;
-  logic [CODE_W-1:0] code_q;
-  logic [       3:0] code_bit_q;
-  logic              code_busy_q;
-  logic [  DREM_W:0] code_diff;
-  logic              code_ge;
+  logic [    DREM_W-1:0] div_rem_q;
+  logic [     REM_W-1:0] step_sh_q;
+  logic [DLY_CODE_W-1:0] code_q;
+  logic [           3:0] code_bit_q;
+  logic                  code_busy_q;
+  logic [      DREM_W:0] code_diff;
+  logic                  code_ge;
 
   // the rest of the interval is under 16 ns, so a wider shifted step never fits
   assign code_diff = {1'b0, div_rem_q} - {1'b0, step_sh_q[DREM_W-1:0]};
@@ -290,20 +290,20 @@ module mtsu_tod_pps
       code_busy_q <= 1'b0;
     end else if (fire) begin
       div_rem_q   <= rem_prev_q;
-      step_sh_q   <= REM_W'(delay_step) << CODE_W;
+      step_sh_q   <= REM_W'(delay_step) << DLY_CODE_W;
       code_q      <= '0;
-      code_bit_q  <= 4'(CODE_W);
+      code_bit_q  <= 4'(DLY_CODE_W);
       code_busy_q <= 1'b1;
     end else if (code_busy_q) begin
       step_sh_q  <= step_sh_q >> 1;
       code_bit_q <= code_bit_q - 1'b1;
-      if (code_bit_q == 4'(CODE_W)) begin
+      if (code_bit_q == 4'(DLY_CODE_W)) begin
         if (code_ge) begin
           code_q      <= '1;
           code_busy_q <= 1'b0;
         end
       end else begin
-        code_q <= {code_q[CODE_W-2:0], code_ge};
+        code_q <= {code_q[DLY_CODE_W-2:0], code_ge};
         if (code_ge) begin
           div_rem_q <= code_diff[DREM_W-1:0];
         end
@@ -380,10 +380,10 @@ module mtsu_tod_pps
   // Output alignment
   // ==========================================================================
 
-  logic [ RISE_AT:0] rise_sr_q;
-  logic [ RISE_AT:0] fall_sr_q;
-  logic              pps_q;
-  logic [CODE_W-1:0] pps_code_q;
+  logic [     RISE_AT:0] rise_sr_q;
+  logic [     RISE_AT:0] fall_sr_q;
+  logic                  pps_q;
+  logic [DLY_CODE_W-1:0] pps_code_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -417,7 +417,7 @@ module mtsu_tod_pps
 
 `ifndef SYNTHESIS
   initial begin
-    assert (RISE_AT >= CODE_W + 1)
+    assert (RISE_AT >= DLY_CODE_W + 1)
     else $fatal(1, "PPS lead too short for the code divider");
   end
 
