@@ -5,10 +5,7 @@
 module mtsu_marker_lock
   import mtsu_pkg::*;
 #(
-  // kept so that every lane unit takes the same parameter list
-  /* verilator lint_off UNUSEDPARAM */
   parameter cfg_t CFG = CFG_DEFAULT
-  /* verilator lint_on UNUSEDPARAM */
 ) (
   input logic        clk,
   input logic        rst_n,
@@ -31,6 +28,9 @@ module mtsu_marker_lock
   localparam int MISS_W = 2;
   localparam int MISS_MAX = 3;
   localparam int SLOT_IDX_W = $clog2(SLOTS);
+
+  // blocks after a marker in which a later round window still counts for it
+  localparam int EARLY_BLOCKS = CFG.deskew_depth + FAULT_MARGIN;
 
   // marker payload bytes
   localparam int M0_LSB = 0;
@@ -163,6 +163,9 @@ module mtsu_marker_lock
   logic [     SLOTS-1:0][INTERVAL_W-1:0] pos_q;
   logic [     SLOTS-1:0]                 due_q;
   logic [     SLOTS-1:0][    MISS_W-1:0] miss_q;
+  logic [     SLOTS-1:0]                 early_q;
+  logic [     SLOTS-1:0]                 cand_free_q;
+  logic [     SLOTS-1:0]                 promote;
 
   logic [SLOT_IDX_W-1:0]                 slot;
   logic                                  sel_locked;
@@ -208,10 +211,34 @@ module mtsu_marker_lock
   // locked slots by position, the others and a slipped marker by content
   assign mark     = sel_locked ? (sel_due ? !data_blk : own_hit) : s3_hit_q;
 
+  // A free lane's marker that leads every locked lane of the port finds the
+  // round window still closed. It is kept as an early candidate and locks
+  // when the window opens within EARLY_BLOCKS blocks of it, so the lead of
+  // a returning lane costs no marker interval.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_promote
+    assign promote[s] = early_q[s] && cand_free_q[s] && round_open &&
+        !(s3_valid_q && (slot == SLOT_IDX_W'(s)) && s3_hit_q);
+  end
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic sel;
+    logic new_cand;
 
     assign sel = s3_valid_q && (slot == SLOT_IDX_W'(s));
+    assign new_cand = sel && !locked_q[s] && s3_hit_q;
+
+    // The free flag is taken from the hit that sets the candidate, and from
+    // port_held one cycle late otherwise, to keep port_held off the lock
+    // path as in the direct relock.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cand_free_q[s] <= 1'b0;
+      end else if (new_cand) begin
+        cand_free_q[s] <= s3_hit_free_q;
+      end else begin
+        cand_free_q[s] <= !port_held[cand_lane_q[s]];
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -222,11 +249,24 @@ module mtsu_marker_lock
         pos_q[s]       <= '0;
         due_q[s]       <= 1'b0;
         miss_q[s]      <= '0;
+        early_q[s]     <= 1'b0;
       end else if (!blk_lock[s] || interval_change) begin
         locked_q[s] <= 1'b0;
         cand_q[s]   <= 1'b0;
         due_q[s]    <= 1'b0;
         miss_q[s]   <= '0;
+        early_q[s]  <= 1'b0;
+      end else if (promote[s]) begin
+        // The slot's block in stage 4 is still counted. It cannot be due,
+        // because the early window ends long before the marker position.
+        locked_q[s] <= 1'b1;
+        lane_q[s]   <= cand_lane_q[s];
+        cand_q[s]   <= 1'b0;
+        early_q[s]  <= 1'b0;
+        miss_q[s]   <= '0;
+        if (sel) begin
+          pos_q[s] <= pos_q[s] + 1'b1;
+        end
       end else if (sel) begin
         if (locked_q[s] && due_q[s]) begin
           // expected marker position
@@ -253,7 +293,8 @@ module mtsu_marker_lock
           pos_q[s]       <= '0;
           due_q[s]       <= 1'b0;
           miss_q[s]      <= '0;
-        end else if (!locked_q[s] && s3_hit_q) begin
+          early_q[s]     <= 1'b0;
+        end else if (new_cand) begin
           // marker by content
           pos_q[s] <= '0;
           due_q[s] <= 1'b0;
@@ -261,16 +302,21 @@ module mtsu_marker_lock
             locked_q[s] <= 1'b1;
             lane_q[s]   <= s3_hit_lane_q;
             cand_q[s]   <= 1'b0;
+            early_q[s]  <= 1'b0;
             miss_q[s]   <= '0;
           end else begin
             cand_q[s]      <= 1'b1;
             cand_lane_q[s] <= s3_hit_lane_q;
+            early_q[s]     <= s3_hit_free_q;
           end
         end else begin
           pos_q[s] <= pos_q[s] + 1'b1;
           due_q[s] <= (pos_q[s] == due_pos_q);
           if (due_q[s]) begin
             cand_q[s] <= 1'b0;
+          end
+          if (pos_q[s] == INTERVAL_W'(EARLY_BLOCKS - 1)) begin
+            early_q[s] <= 1'b0;
           end
         end
       end
@@ -350,7 +396,9 @@ module mtsu_marker_lock
     a_lock_at_marker :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
       locked_q[s]
-    ) |-> out_valid && out_blk.marker && (int'(out_blk.slot) == s));
+    ) |-> (out_valid && out_blk.marker && (int'(out_blk.slot) == s)) || $past(
+      promote[s]
+    ));
 
     a_lock_rule :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
@@ -359,7 +407,18 @@ module mtsu_marker_lock
       cand_q[s] && due_q[s] && (cand_lane_q[s] == s3_hit_lane_q)
     ) || $past(
       s3_hit_free_q && round_open
+    ) || $past(
+      promote[s]
     ));
+
+    a_early_candidate :
+    assert property (@(posedge clk) disable iff (!rst_n) early_q[s] |-> cand_q[s] && !locked_q[s] &&
+                     !due_q[s] && (int'(pos_q[s]) < EARLY_BLOCKS));
+
+    a_promote_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) promote[s] |=> locked_q[s] && (lane_q[s] == $past(
+      cand_lane_q[s]
+    )));
 
     a_drop_rule :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(

@@ -15,6 +15,7 @@ module tb_marker_lock;
   localparam int VALID_PCT = 70;
   localparam int SLIP_LATER = 5;
   localparam int SLIP_EARLIER = 3;
+  localparam int EARLY_LIMIT = CFG_DEFAULT.deskew_depth + FAULT_MARGIN;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -158,6 +159,7 @@ module tb_marker_lock;
   // ==========================================================================
 
   bit          exp_locked         [    LANES] [SLOTS];
+  bit          exp_early          [    LANES] [SLOTS];
   int unsigned exp_seen           [    LANES] [SLOTS];
   int unsigned exp_need           [    LANES] [SLOTS];
   int unsigned exp_miss           [    LANES] [SLOTS];
@@ -168,6 +170,7 @@ module tb_marker_lock;
   int unsigned mismatch_count = 0;
   int unsigned seen_count = 0;
   int unsigned relock_count = 0;
+  int unsigned early_count = 0;
 
   task automatic fail(input string msg);
     $display("ERROR: %0t %s", $time, msg);
@@ -181,6 +184,7 @@ module tb_marker_lock;
     for (int l = 0; l < LANES; l++) begin
       for (int s = 0; s < SLOTS; s++) begin
         exp_locked[l][s] = 0;
+        exp_early[l][s]  = 0;
         exp_seen[l][s]   = 0;
         exp_need[l][s]   = 2;
         exp_miss[l][s]   = 0;
@@ -263,16 +267,19 @@ module tb_marker_lock;
       end else begin
         exp_miss[l][s] = 0;
       end
-    end else if (locked_before) begin
+    end else if (locked_before || exp_early[l][s]) begin
       exp_since[l][s]++;
     end else if (own) begin
       exp_seen[l][s]++;
+      exp_since[l][s] = 0;
       if (exp_seen[l][s] >= exp_need[l][s]) begin
-        exp_locked[l][s] = 1;
-        exp_miss[l][s]   = 0;
-        exp_since[l][s]  = 0;
-        if (exp_need[l][s] == 1) begin
-          relock_count++;
+        exp_miss[l][s] = 0;
+        if (exp_need[l][s] == 2 || round_open_last) begin
+          exp_locked[l][s] = 1;
+          relock_count += int'(exp_need[l][s] == 1);
+        end else begin
+          // leads every locked lane, locks when the round window opens
+          exp_early[l][s] = 1;
         end
       end
     end
@@ -287,6 +294,17 @@ module tb_marker_lock;
     for (int l = 0; l < LANES; l++) begin
       exp_held = '0;
       for (int s = 0; s < SLOTS; s++) begin
+        if (exp_early[l][s] && map[l].locked[s]) begin
+          exp_early[l][s]  = 0;
+          exp_locked[l][s] = 1;
+          relock_count++;
+          early_count++;
+        end else if (exp_early[l][s] && (exp_since[l][s] >= EARLY_LIMIT)) begin
+          fail($sformatf(
+               "lane %0d slot %0d: no lock within %0d blocks of a leading marker", l, s, EARLY_LIMIT
+               ));
+          exp_early[l][s] = 0;
+        end
         if (map[l].locked[s] != exp_locked[l][s]) begin
           fail(
             $sformatf(
@@ -312,6 +330,7 @@ module tb_marker_lock;
   bit          reset_req = 1;
   bit          first_after_reset;
   int unsigned cycle = 0;
+  bit          round_open_last = 0;
 
   always @(negedge clk) begin
     cycle++;
@@ -330,6 +349,7 @@ module tb_marker_lock;
         for (int s = 0; s < SLOTS; s++) begin
           if (!blk_lock[l][s]) begin
             exp_locked[l][s] = 0;
+            exp_early[l][s]  = 0;
             exp_seen[l][s]   = 0;
             exp_need[l][s]   = 1;
             exp_miss[l][s]   = 0;
@@ -343,6 +363,9 @@ module tb_marker_lock;
       end
       expect_restart();
     end
+
+    // round window as the next edge sees it
+    round_open_last = round_open;
 
     // driver, with a block forced into the first cycle after reset
     first_after_reset = reset_req == 1'b0 && rst_n == 1'b0;
@@ -574,6 +597,17 @@ module tb_marker_lock;
       fail($sformatf("only %0d fast relocks", relock_count));
     end
 
+    // The lane that carries the earliest PCS lane returns, and its marker
+    // leads every locked lane into the round window.
+    lane_down[0] = 1'b1;
+    run_blocks(FAULT_LEN);
+    lane_down[0] = 1'b0;
+    run_blocks(INTERVAL + 30);
+    expect_all_locked("relock of the leading lane");
+    if (early_count == 0) begin
+      fail("no relock on a marker ahead of the round window");
+    end
+
     // reset in mid-traffic, with a block in the first cycle after it
     run_blocks(INTERVAL / 3);
     reset_req = 1;
@@ -598,8 +632,8 @@ module tb_marker_lock;
     end
     repeat (10) @(negedge clk);
 
-    $display("mismatches %0d, markers seen %0d, fast relocks %0d", mismatch_count, seen_count,
-             relock_count);
+    $display("mismatches %0d, markers seen %0d, fast relocks %0d, %0d of them early",
+             mismatch_count, seen_count, relock_count, early_count);
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end
