@@ -1,5 +1,6 @@
 rtl/mtsu_pkg.sv
 rtl/mtsu_sync.sv
+rtl/mtsu_sync_neg.sv
 rtl/mtsu_rst_sync.sv
 rtl/mtsu_clk_gate.sv
 rtl/mtsu_ram_tile.sv
@@ -31,8 +32,23 @@ rtl/mtsu_frame_out.sv
 rtl/mtsu_tod_pps.sv
 rtl/mtsu_tod.sv
 rtl/mtsu_axil_slave.sv
+rtl/mtsu_ref_edge.sv
+rtl/mtsu_ref_cal.sv
+rtl/mtsu_ref_stamp.sv
+rtl/mtsu_ref_deadline.sv
+rtl/mtsu_ref_window.sv
+rtl/mtsu_ref_valid.sv
+rtl/mtsu_ref_convert.sv
+rtl/mtsu_ref_mbx.sv
+rtl/mtsu_ref_capture.sv
+rtl/mtsu_servo_add.sv
+rtl/mtsu_servo_mul.sv
+rtl/mtsu_servo_hold.sv
+rtl/mtsu_servo_intake.sv
+rtl/mtsu_servo.sv
 rtl/mtsu_regs_global.sv
 rtl/mtsu_regs_port.sv
+rtl/mtsu_regs_ref.sv
 rtl/mtsu_regs.sv
 rtl/mtsu_port.sv
 rtl/mtsu_top.sv

@@ -30,7 +30,11 @@ module mtsu_axil_slave
 );
 
   localparam int WR_DEPTH = 2;
-  localparam int RD_DEPTH = 4;
+  localparam int RD_DEPTH = 5;
+
+  // the read response register sits ahead of its buffer
+  localparam int R_BUF_DEPTH = RD_DEPTH - 1;
+  localparam int R_CNT_W = $clog2(R_BUF_DEPTH + 1);
   localparam int RESP_W = 2;
   localparam int RD_CNT_W = $clog2(RD_DEPTH + 1);
   localparam int WR_CNT_W = $clog2(WR_DEPTH + 1);
@@ -49,12 +53,8 @@ module mtsu_axil_slave
   logic                   w_out_valid;
   logic [     DATA_W-1:0] w_out_data;
   logic [     STRB_W-1:0] w_out_strb;
-  logic                   b_in_ready;
-  logic                   b_out_valid;
-  logic [     RESP_W-1:0] b_out_resp;
   logic [   WR_CNT_W-1:0] aw_count;
   logic [   WR_CNT_W-1:0] w_count;
-  logic [   WR_CNT_W-1:0] b_count;
 
   mtsu_fifo #(
       .WIDTH(AXIL_ADDR_W),
@@ -92,42 +92,61 @@ module mtsu_axil_slave
   // Register write and response
   // ==========================================================================
 
-  assign wr_valid = aw_out_valid && w_out_valid && b_in_ready;
-  assign wr_addr  = aw_out_addr;
-  assign wr_data  = w_out_data;
-  assign wr_strb  = w_out_strb;
+  // BVALID and BRESP come from b_valid_q and b_resp_q. A response that
+  // finds them stalled waits in one skid register.
+  logic              b_valid_q;
+  logic [RESP_W-1:0] b_resp_q;
+  logic              b_skid_valid_q;
+  logic [RESP_W-1:0] b_skid_resp_q;
+  logic              b_load;
+  logic [RESP_W-1:0] b_new_resp;
 
-  mtsu_fifo #(
-      .WIDTH(RESP_W),
-      .DEPTH(WR_DEPTH)
-  ) u_b_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (wr_valid),
-      .in_ready (b_in_ready),
-      .in_data  (wr_err ? RESP_SLVERR : RESP_OKAY),
-      .out_valid(b_out_valid),
-      .out_ready(axil_req.bready),
-      .out_data (b_out_resp),
-      .count    (b_count)
-  );
+  assign wr_valid   = aw_out_valid && w_out_valid && !b_skid_valid_q;
+  assign wr_addr    = aw_out_addr;
+  assign wr_data    = w_out_data;
+  assign wr_strb    = w_out_strb;
+  assign b_new_resp = wr_err ? RESP_SLVERR : RESP_OKAY;
+  assign b_load     = !b_valid_q || axil_req.bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q      <= 1'b0;
+      b_resp_q       <= RESP_OKAY;
+      b_skid_valid_q <= 1'b0;
+      b_skid_resp_q  <= RESP_OKAY;
+    end else if (b_load) begin
+      b_valid_q      <= b_skid_valid_q || wr_valid;
+      b_resp_q       <= b_skid_valid_q ? b_skid_resp_q : b_new_resp;
+      b_skid_valid_q <= 1'b0;
+    end else if (wr_valid) begin
+      b_skid_valid_q <= 1'b1;
+      b_skid_resp_q  <= b_new_resp;
+    end
+  end
 
   // ==========================================================================
   // Read request and response
   // ==========================================================================
 
-  // Reads are admitted only while the response buffer has room for every
-  // read in flight, so the register pipeline never stalls.
-  logic                r_out_valid;
-  logic [  RESP_W-1:0] r_out_resp;
-  logic [  DATA_W-1:0] r_out_data;
-  logic [RD_CNT_W-1:0] r_count;
+  // Reads are admitted only while the response register and buffer have
+  // room for every read in flight, so the register pipeline never stalls.
+  logic                r_valid_q;
+  logic [  RESP_W-1:0] r_resp_q;
+  logic [  DATA_W-1:0] r_data_q;
+  logic                r_load;
+  logic                r_push;
+  logic                r_buf_ready;
+  logic                r_buf_valid;
+  logic [  RESP_W-1:0] r_buf_resp;
+  logic [  DATA_W-1:0] r_buf_data;
+  logic [  RESP_W-1:0] r_new_resp;
+  logic [ R_CNT_W-1:0] r_count;
+  logic [RD_CNT_W-1:0] r_held;
   logic [RD_CNT_W-1:0] inflight_q;
   logic                arready;
-  logic                r_in_ready;
 
-  assign arready  = rst_n && (r_count + inflight_q < RD_CNT_W'(RD_DEPTH));
+  assign r_held   = RD_CNT_W'(r_count) + RD_CNT_W'(r_valid_q);
+  assign arready  = rst_n && (r_held + inflight_q < RD_CNT_W'(RD_DEPTH));
   assign rd_valid = axil_req.arvalid && arready;
   assign rd_addr  = axil_req.araddr;
 
@@ -139,26 +158,42 @@ module mtsu_axil_slave
     end
   end
 
+  assign r_new_resp = rd_rsp_err ? RESP_SLVERR : RESP_OKAY;
+  assign r_load     = !r_valid_q || axil_req.rready;
+  assign r_push     = rd_rsp_valid && !(r_load && !r_buf_valid);
+
   mtsu_fifo #(
       .WIDTH(RESP_W + DATA_W),
-      .DEPTH(RD_DEPTH)
+      .DEPTH(R_BUF_DEPTH)
   ) u_r_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (rd_rsp_valid),
-      .in_ready (r_in_ready),
-      .in_data  ({rd_rsp_err ? RESP_SLVERR : RESP_OKAY, rd_rsp_data}),
-      .out_valid(r_out_valid),
-      .out_ready(axil_req.rready),
-      .out_data ({r_out_resp, r_out_data}),
+      .in_valid (r_push),
+      .in_ready (r_buf_ready),
+      .in_data  ({r_new_resp, rd_rsp_data}),
+      .out_valid(r_buf_valid),
+      .out_ready(r_load),
+      .out_data ({r_buf_resp, r_buf_data}),
       .count    (r_count)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_resp_q  <= RESP_OKAY;
+      r_data_q  <= '0;
+    end else if (r_load) begin
+      r_valid_q <= r_buf_valid || rd_rsp_valid;
+      r_resp_q  <= r_buf_valid ? r_buf_resp : r_new_resp;
+      r_data_q  <= r_buf_valid ? r_buf_data : rd_rsp_data;
+    end
+  end
 
   // buffer levels are implied by the ready signals, and AWPROT and ARPROT
   // are not checked
   logic unused_slave;
-  assign unused_slave = ^{aw_count, w_count, b_count, r_in_ready, axil_req.awprot, axil_req.arprot};
+  assign unused_slave = ^{aw_count, w_count, axil_req.awprot, axil_req.arprot};
 
   // ==========================================================================
   // Responses
@@ -168,12 +203,12 @@ module mtsu_axil_slave
     axil_rsp         = '0;
     axil_rsp.awready = rst_n && aw_in_ready;
     axil_rsp.wready  = rst_n && w_in_ready;
-    axil_rsp.bvalid  = b_out_valid;
-    axil_rsp.bresp   = b_out_resp;
+    axil_rsp.bvalid  = b_valid_q;
+    axil_rsp.bresp   = b_resp_q;
     axil_rsp.arready = arready;
-    axil_rsp.rvalid  = r_out_valid;
-    axil_rsp.rresp   = r_out_resp;
-    axil_rsp.rdata   = r_out_data;
+    axil_rsp.rvalid  = r_valid_q;
+    axil_rsp.rresp   = r_resp_q;
+    axil_rsp.rdata   = r_data_q;
   end
 
   // ==========================================================================
@@ -255,10 +290,13 @@ module mtsu_axil_slave
   a_rd_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> inflight_q != '0);
   a_r_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> r_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) r_push |-> r_buf_ready);
+  a_b_skid_behind_output :
+  assert property (@(posedge clk) disable iff (!rst_n) b_skid_valid_q |-> b_valid_q);
   a_r_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    int'(r_count) + int'(inflight_q) <= RD_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(r_held) + int'(inflight_q) <= RD_DEPTH);
+  a_r_buffer_behind_output :
+  assert property (@(posedge clk) disable iff (!rst_n) !r_buf_valid || r_valid_q);
   a_open_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(ar_open_q) <= RD_DEPTH && int'(aw_open_q) <= 2 * WR_DEPTH + 1

@@ -25,11 +25,27 @@ module mtsu_regs
     output port_cfg_t   [CFG.ports-1:0] port_cfg,
     output logic                        step_valid,
     output step_t                       step,
+    output logic                        sw_step,
 
-    input tod_t                       tod,
-    input logic       [   RATE_W-1:0] rate,
-    input port_stat_t [CFG.ports-1:0] port_stat,
-    input port_evt_t  [CFG.ports-1:0] port_evt,
+    output ref_cfg_t   ref_cfg,
+    output logic       cal_start,
+    output logic       cal_abort,
+    output mbx_req_t   mbx,
+    output servo_cfg_t servo_cfg,
+
+    input  logic               servo_step_req,
+    input  step_t              servo_step,
+    output logic               servo_step_ack,
+    input  logic  [RATE_W-1:0] servo_rate,
+
+    input tod_t                        tod,
+    input logic        [   RATE_W-1:0] rate,
+    input port_stat_t  [CFG.ports-1:0] port_stat,
+    input port_evt_t   [CFG.ports-1:0] port_evt,
+    input ref_stat_t                   ref_stat,
+    input ref_evt_t                    ref_evt,
+    input servo_stat_t                 servo_stat,
+    input servo_evt_t                  servo_evt,
 
     output logic irq
 );
@@ -143,34 +159,82 @@ module mtsu_regs
   logic [    PAGES-1:0][    DATA_W-1:0] page_data;
   logic [    PAGES-1:0]                 page_hit;
   logic [MAX_PORTS-1:0][IRQ_STRIDE-1:0] irq_set;
+  logic                                 global_wr_hit;
+  logic [   DATA_W-1:0]                 global_rd_data;
+  logic                                 global_rd_hit;
+  logic                                 ref_wr_hit;
+  logic [   DATA_W-1:0]                 ref_rd_data;
+  logic                                 ref_rd_hit;
+  logic                                 ref_irq;
 
   mtsu_regs_global #(
       .CFG(CFG)
   ) u_global (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_en     (wr_valid && wr_sel[0]),
-      .wr_word   (wr_word),
-      .wr_data   (wr_data),
-      .wr_strb   (wr_strb),
-      .wr_hit    (wr_hit[0]),
-      .wr_refuse (wr_refuse),
-      .rd_en     (rd_sel[0]),
-      .rd_word   (rd_word_q),
-      .rd_data   (page_data[0]),
-      .rd_hit    (page_hit[0]),
-      .snap_en   (snap_en),
-      .lane_cfg  (lane_cfg),
-      .marker_cfg(marker_cfg),
-      .trk_cfg   (trk_cfg),
-      .tod_cfg   (tod_cfg),
-      .step_valid(step_valid),
-      .step      (step),
-      .tod       (tod),
-      .rate      (rate),
-      .irq_set   (IRQ_W'(irq_set)),
-      .irq       (irq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (wr_valid && wr_sel[0]),
+      .wr_word       (wr_word),
+      .wr_data       (wr_data),
+      .wr_strb       (wr_strb),
+      .wr_hit        (global_wr_hit),
+      .wr_refuse     (wr_refuse),
+      .rd_en         (rd_sel[0]),
+      .rd_word       (rd_word_q),
+      .rd_data       (global_rd_data),
+      .rd_hit        (global_rd_hit),
+      .snap_en       (snap_en),
+      .lane_cfg      (lane_cfg),
+      .marker_cfg    (marker_cfg),
+      .trk_cfg       (trk_cfg),
+      .tod_cfg       (tod_cfg),
+      .step_valid    (step_valid),
+      .step          (step),
+      .sw_step       (sw_step),
+      .servo_en      (servo_cfg.en),
+      .servo_rate    (servo_rate),
+      .servo_step_req(servo_step_req),
+      .servo_step    (servo_step),
+      .servo_step_ack(servo_step_ack),
+      .tod           (tod),
+      .rate          (rate),
+      .irq_set       (IRQ_W'(irq_set)),
+      .ref_irq       (ref_irq),
+      .irq           (irq)
   );
+
+  // ==========================================================================
+  // Reference capture and servo registers
+  // ==========================================================================
+
+  mtsu_regs_ref u_ref (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (wr_valid && wr_sel[0]),
+      .wr_word       (wr_word),
+      .wr_data       (wr_data),
+      .wr_strb       (wr_strb),
+      .wr_hit        (ref_wr_hit),
+      .rd_en         (rd_sel[0]),
+      .rd_word       (rd_word_q),
+      .rd_data       (ref_rd_data),
+      .rd_hit        (ref_rd_hit),
+      .ref_cfg       (ref_cfg),
+      .cal_start     (cal_start),
+      .cal_abort     (cal_abort),
+      .mbx           (mbx),
+      .servo_cfg     (servo_cfg),
+      .ref_stat      (ref_stat),
+      .ref_evt       (ref_evt),
+      .servo_stat    (servo_stat),
+      .servo_evt     (servo_evt),
+      .servo_step_ack(servo_step_ack),
+      .irq_pending   (ref_irq)
+  );
+
+  // the two halves of the global page decode disjoint words
+  assign wr_hit[0]    = global_wr_hit || ref_wr_hit;
+  assign page_data[0] = global_rd_data | ref_rd_data;
+  assign page_hit[0]  = global_rd_hit || ref_rd_hit;
 
   // ==========================================================================
   // Port pages
@@ -235,10 +299,15 @@ module mtsu_regs
   a_miss_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_stage_q && !(|page_hit) |-> rd_rsp_data == '0);
-  a_step_only_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> $past(
+  a_sw_step_only_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_step |-> $past(
       wr_valid && wr_sel[0] && !wr_err
   ));
+  a_servo_step_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) servo_step_ack |-> $past(servo_step_req));
+  a_global_words_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(wr_valid && global_wr_hit && ref_wr_hit) && !(global_rd_hit && ref_rd_hit));
 `endif
 
 endmodule

@@ -34,10 +34,18 @@ module mtsu_regs_global
     output tod_cfg_t    tod_cfg,
     output logic        step_valid,
     output step_t       step,
+    output logic        sw_step,
+
+    input  logic               servo_en,
+    input  logic  [RATE_W-1:0] servo_rate,
+    input  logic               servo_step_req,
+    input  step_t              servo_step,
+    output logic               servo_step_ack,
 
     input  tod_t              tod,
     input  logic [RATE_W-1:0] rate,
     input  logic [ IRQ_W-1:0] irq_set,
+    input  logic              ref_irq,
     output logic              irq
 );
 
@@ -97,6 +105,7 @@ module mtsu_regs_global
   localparam int IRQ_SOURCES = 5;
   localparam int IRQ_STRIDE = 8;
   localparam int MARKER_IDX_W = 5;
+  localparam int MARKER_SLOTS = 2 ** MARKER_IDX_W;
 
   localparam logic [IRQ_W-1:0] IRQ_BUILT = irq_built_mask();
 
@@ -178,8 +187,12 @@ module mtsu_regs_global
   logic      [      DATA_W-1:0]               wr_old;
   logic      [      DATA_W-1:0]               wr_new;
 
-  assign wr_marker = wr_word[MARKER_IDX_W-1:0];
-  assign wr_new    = merge(wr_old, wr_data, wr_strb);
+  logic      [MARKER_SLOTS-1:0][MARKER_W-1:0] marker_pad;
+
+  // the table padded to the index range, so no read passes its end
+  assign marker_pad = {{(MARKER_SLOTS - PCS_LANES) * MARKER_W{1'b0}}, marker_q};
+  assign wr_marker  = wr_word[MARKER_IDX_W-1:0];
+  assign wr_new     = merge(wr_old, wr_data, wr_strb);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,8 +267,10 @@ module mtsu_regs_global
           end
         end
         default: begin
-          if ((wr_word >= W_MARKER_FIRST) && (wr_word <= W_MARKER_LAST)) begin
-            marker_q[wr_marker] <= wr_new[MARKER_W-1:0];
+          for (int m = 0; m < PCS_LANES; m++) begin
+            if (wr_word == W_MARKER_FIRST + WORD_W'(m)) begin
+              marker_q[m] <= wr_new[MARKER_W-1:0];
+            end
           end
         end
       endcase
@@ -287,7 +302,7 @@ module mtsu_regs_global
       W_STEP_CTRL: wr_old = DATA_W'({step_neg_q, 1'b0});
       default: begin
         if ((wr_word >= W_MARKER_FIRST) && (wr_word <= W_MARKER_LAST)) begin
-          wr_old = DATA_W'(marker_q[wr_marker]);
+          wr_old = DATA_W'(marker_pad[wr_marker]);
         end
       end
     endcase
@@ -297,35 +312,67 @@ module mtsu_regs_global
   assign marker_cfg.table_m  = marker_q;
   assign marker_cfg.interval = interval_q;
   assign trk_cfg             = trk_cfg_q;
-  assign tod_cfg             = tod_cfg_q;
+
+  // The servo drives the rate while it is enabled. RATE_LO and RATE_HI keep
+  // their own value and apply again when it is disabled.
+  logic [RATE_W-1:0] applied_rate_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_rate_q <= TOD_CFG_DEFAULT.rate;
+    end else begin
+      applied_rate_q <= servo_en ? servo_rate : tod_cfg_q.rate;
+    end
+  end
+
+  always_comb begin
+    tod_cfg      = tod_cfg_q;
+    tod_cfg.rate = applied_rate_q;
+  end
 
   // ==========================================================================
   // Step request
   // ==========================================================================
 
+  // A servo step waits while BUSY is set and loses a tie to a software
+  // step. Both kinds hold BUSY for the same time.
   step_t step_q;
   logic  step_valid_q;
+  logic  sw_step_q;
+  logic  servo_ack_q;
+  logic  servo_grant;
+
+  assign servo_grant = servo_step_req && !busy && !issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q       <= '0;
       step_valid_q <= 1'b0;
+      sw_step_q    <= 1'b0;
+      servo_ack_q  <= 1'b0;
       holdoff_q    <= '0;
     end else begin
-      step_valid_q <= issue;
+      step_valid_q <= issue || servo_grant;
+      sw_step_q    <= issue;
+      servo_ack_q  <= servo_grant;
       if (issue) begin
         step_q.neg <= wr_data[BIT_NEG];
         step_q.sec <= step_sec_q;
         step_q.ns  <= step_ns_q;
         holdoff_q  <= HOLDOFF_W'(STEP_HOLDOFF);
+      end else if (servo_grant) begin
+        step_q    <= servo_step;
+        holdoff_q <= HOLDOFF_W'(STEP_HOLDOFF);
       end else if (busy) begin
         holdoff_q <= holdoff_q - 1'b1;
       end
     end
   end
 
-  assign step_valid = step_valid_q;
-  assign step       = step_q;
+  assign step_valid     = step_valid_q;
+  assign step           = step_q;
+  assign sw_step        = sw_step_q;
+  assign servo_step_ack = servo_ack_q;
 
   // ==========================================================================
   // Snapshot and applied rate capture
@@ -365,7 +412,7 @@ module mtsu_regs_global
       irq_q        <= 1'b0;
     end else begin
       irq_status_q <= ((irq_status_q & ~irq_clear) | irq_set) & IRQ_BUILT;
-      irq_q        <= |(irq_status_q & irq_mask_q);
+      irq_q        <= |(irq_status_q & irq_mask_q) || ref_irq;
     end
   end
 
@@ -420,7 +467,7 @@ module mtsu_regs_global
       end
       default: begin
         if ((rd_word >= W_MARKER_FIRST) && (rd_word <= W_MARKER_LAST)) begin
-          rd_value = DATA_W'(marker_q[rd_marker]);
+          rd_value = DATA_W'(marker_pad[rd_marker]);
         end
       end
     endcase
@@ -455,7 +502,16 @@ module mtsu_regs_global
   assert property (@(posedge clk) disable iff (!rst_n)
     (irq_status_q & ~IRQ_BUILT) == '0 && (irq_mask_q & ~IRQ_BUILT) == '0);
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq |-> $past(|(irq_status_q & irq_mask_q)));
+  assert property (@(posedge clk) disable iff (!rst_n) irq |-> $past(
+      |(irq_status_q & irq_mask_q) || ref_irq
+  ));
+  a_step_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid == (sw_step || servo_step_ack) && !(sw_step && servo_step_ack));
+  a_servo_waits_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) servo_step_ack |-> !$past(busy));
+  a_step_sets_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> busy);
 `endif
 
 endmodule

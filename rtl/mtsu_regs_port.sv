@@ -56,6 +56,11 @@ module mtsu_regs_port
   localparam int EVENTS = 10;
   localparam int COUNTERS = SLOT_COUNT + LANES + EVENTS;
   localparam int CNT_IDX_W = $clog2(COUNTERS);
+  localparam int CNT_SLOTS = 2 ** CNT_IDX_W;
+  localparam int LANE_IDX_W = 5;
+  localparam int LANE_SLOTS = 2 ** LANE_IDX_W;
+  localparam int SKEW_IDX_W = 3;
+  localparam int SKEW_SLOTS = 2 ** SKEW_IDX_W;
   localparam int MAX_LEN_RST = 9600;
   localparam int HALF_W = CNT_W / 2;
 
@@ -203,7 +208,10 @@ module mtsu_regs_port
   logic [    DATA_W-1:0]             rd_value;
   logic [SLOT_COUNT-1:0]             marker_lock;
   logic [     LANES-1:0][DATA_W-1:0] slot_lane;
-  logic [SLOT_COUNT-1:0][HCNT_W-1:0] hdr_err;
+  logic [LANE_SLOTS-1:0][DATA_W-1:0] hdr_err;
+  logic [LANE_SLOTS-1:0][DATA_W-1:0] offset;
+  logic [SKEW_SLOTS-1:0][DATA_W-1:0] skew;
+  logic [ CNT_SLOTS-1:0][ CNT_W-1:0] count_rd;
   logic [ CNT_IDX_W-1:0]             rd_count_idx;
 
   always_comb begin
@@ -216,7 +224,26 @@ module mtsu_regs_port
     end
   end
 
-  assign hdr_err = port_stat.hdr_err;
+  // Arrays read by an address field are padded to the field's range, so no
+  // index passes their end.
+  always_comb begin
+    hdr_err  = '0;
+    offset   = '0;
+    skew     = '0;
+    count_rd = '0;
+    for (int i = 0; i < SLOT_COUNT; i++) begin
+      hdr_err[i] = DATA_W'(port_stat.hdr_err[i/SLOTS][i%SLOTS]);
+    end
+    for (int k = 0; k < PCS_LANES; k++) begin
+      offset[k] = port_stat.offset[k];
+    end
+    for (int j = 0; j < SKEW_WORDS; j++) begin
+      skew[j] = port_stat.skew[j*4+:4];
+    end
+    for (int c = 0; c < COUNTERS; c++) begin
+      count_rd[c] = count[c];
+    end
+  end
 
   always_comb begin
     if (in_range(rd_word, W_GRAY, LANES)) begin
@@ -233,11 +260,11 @@ module mtsu_regs_port
     if (in_range(rd_word, W_SLOT_LANE, LANES)) begin
       rd_value = slot_lane[rd_word[1:0]];
     end else if (in_range(rd_word, W_SKEW, SKEW_WORDS)) begin
-      rd_value = port_stat.skew[rd_word[2:0]*4+:4];
+      rd_value = skew[rd_word[SKEW_IDX_W-1:0]];
     end else if (in_range(rd_word, W_OFFSET, PCS_LANES)) begin
-      rd_value = port_stat.offset[rd_word[4:0]];
+      rd_value = offset[rd_word[LANE_IDX_W-1:0]];
     end else if (in_range(rd_word, W_HDR_ERR, SLOT_COUNT)) begin
-      rd_value = DATA_W'(hdr_err[rd_word[4:0]]);
+      rd_value = hdr_err[rd_word[LANE_IDX_W-1:0]];
     end else if (in_range(
             rd_word, W_MISMATCH, SLOT_COUNT
         ) || in_range(
@@ -245,7 +272,7 @@ module mtsu_regs_port
         ) || in_range(
             rd_word, W_EVENT, EVENTS
         )) begin
-      rd_value = count[rd_count_idx];
+      rd_value = count_rd[rd_count_idx];
     end else begin
       case (rd_word)
         W_CTRL:        rd_value = DATA_W'(cfg_q.enable);

@@ -730,6 +730,71 @@ module mtsu_tod
   ) || tod.sec == $past(
       tod.sec
   ) + 1'b1);
+
+  // Time never runs backward or beyond the rate limit except at a commanded
+  // step. Within an epoch the time of day advances exactly with the time
+  // base, and the time base advances by a rate within the nominal rate plus
+  // or minus the limit of the configuration BOUND_DELAY cycles earlier. The
+  // truncation to 16 fraction bits allows one count above the upper bound.
+  localparam int BOUND_DELAY = 32;
+  localparam int TRUNC_SHIFT = RATE_FRAC_W - TB_FRAC_W;
+  localparam logic [RATE_W:0] BOUND_LO_RESET =
+      {1'b0, TOD_CFG_DEFAULT.nominal} - (RATE_W + 1)'(TOD_CFG_DEFAULT.rate_limit);
+  localparam logic [RATE_W:0] BOUND_HI_RESET =
+      {1'b0, TOD_CFG_DEFAULT.nominal} + (RATE_W + 1)'(TOD_CFG_DEFAULT.rate_limit);
+
+  tod_t                                  tod_prev_q;
+  logic        [BOUND_DELAY:1][RATE_W:0] bound_lo_q;
+  logic        [BOUND_DELAY:1][RATE_W:0] bound_hi_q;
+  int unsigned                           step_reqs_q;
+  int unsigned                           epochs_q;
+  logic        [     TB_W-1:0]           tb_advance;
+  logic signed [         63:0]           ns_advance;
+  logic signed [         63:0]           tod_advance;
+  logic        [     RATE_W:0]           bound_lo;
+  logic        [     RATE_W:0]           bound_hi;
+  logic        [     TB_W-1:0]           advance_min;
+  logic        [     TB_W-1:0]           advance_max;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tod_prev_q <= '0;
+      bound_lo_q <= {BOUND_DELAY{BOUND_LO_RESET}};
+      bound_hi_q <= {BOUND_DELAY{BOUND_HI_RESET}};
+      step_reqs_q <= 0;
+      epochs_q <= 0;
+    end else begin
+      tod_prev_q <= tod;
+      bound_lo_q <= {bound_lo_q[BOUND_DELAY-1:1], bound_lo};
+      bound_hi_q <= {bound_hi_q[BOUND_DELAY-1:1], bound_hi};
+      if (step_valid || zstep_req) begin
+        step_reqs_q <= step_reqs_q + 1;
+      end
+      if (tod.epoch != tod_prev_q.epoch) begin
+        epochs_q <= epochs_q + 1;
+      end
+    end
+  end
+
+  assign bound_lo = {1'b0, cfg_q.nominal} - (RATE_W + 1)'(cfg_q.rate_limit);
+  assign bound_hi = {1'b0, cfg_q.nominal} + (RATE_W + 1)'(cfg_q.rate_limit);
+  assign tb_advance = tod.tb - tod_prev_q.tb;
+  assign ns_advance = (64'(tod.sec) - 64'(tod_prev_q.sec)) * 64'(NS_PER_SEC) + 64'(tod.ns)
+                      - 64'(tod_prev_q.ns);
+  assign tod_advance = (ns_advance <<< TB_FRAC_W) + 64'(tod.frac) - 64'(tod_prev_q.frac);
+  assign advance_min = TB_W'(bound_lo_q[BOUND_DELAY] >> TRUNC_SHIFT);
+  assign advance_max = TB_W'(bound_hi_q[BOUND_DELAY] >> TRUNC_SHIFT) + 1'b1;
+
+  a_tod_follows_tb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tod_prev_q.tb != '0 && tod.epoch == tod_prev_q.epoch |-> tod_advance == signed'(tb_advance));
+
+  a_tb_rate_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tod_prev_q.tb != '0 |-> tb_advance >= advance_min && tb_advance <= advance_max);
+
+  a_epoch_commanded :
+  assert property (@(posedge clk) disable iff (!rst_n) epochs_q <= step_reqs_q);
 `endif
 
 endmodule

@@ -128,6 +128,121 @@
 #define MTSU_MARKER_M2_SHIFT         16u
 
 /* ==========================================================================
+ * Reference capture and servo, global page
+ * ========================================================================== */
+
+#define MTSU_REF_IRQ_STATUS          0x018u
+#define MTSU_REF_IRQ_MASK            0x01Cu
+
+#define MTSU_SERVO_CTRL              0x200u
+#define MTSU_SERVO_KP                0x204u
+#define MTSU_SERVO_KI                0x208u
+#define MTSU_SERVO_SLOPE_GAIN        0x20Cu
+#define MTSU_SERVO_STEP_THRESH       0x210u
+#define MTSU_SERVO_STEP_COUNT        0x214u
+#define MTSU_SERVO_OUTLIER_THRESH    0x218u
+#define MTSU_SERVO_OUTLIER_COUNT     0x21Cu
+#define MTSU_SERVO_INTERVAL          0x220u
+#define MTSU_SERVO_HOLDOVER          0x224u
+#define MTSU_SERVO_STATUS            0x230u
+#define MTSU_SERVO_OFS_LO            0x234u
+#define MTSU_SERVO_OFS_HI            0x238u
+#define MTSU_SERVO_FREQ_LO           0x23Cu
+#define MTSU_SERVO_FREQ_HI           0x240u
+#define MTSU_SERVO_ADJ_LO            0x244u
+#define MTSU_SERVO_ADJ_HI            0x248u
+#define MTSU_SERVO_UPDATE_CNT        0x250u
+#define MTSU_SERVO_STEP_CNT          0x254u
+#define MTSU_SERVO_OUTLIER_CNT       0x258u
+#define MTSU_SERVO_HOLD_CNT          0x25Cu
+
+#define MTSU_REF_CTRL                0x300u
+#define MTSU_PPS_WINDOW              0x304u
+#define MTSU_PPS_MIN_WIDTH           0x308u
+#define MTSU_PPS_GUARD               0x30Cu
+#define MTSU_PPS_REANCHOR            0x310u
+#define MTSU_REF_STATUS              0x314u
+#define MTSU_PPS_OFS_LO              0x318u
+#define MTSU_PPS_OFS_HI              0x31Cu
+#define MTSU_PPS_TB_LO               0x320u
+#define MTSU_PPS_TB_HI               0x324u
+#define MTSU_MBX_CTRL                0x330u
+#define MTSU_MBX_OFS_LO              0x334u
+#define MTSU_MBX_OFS_HI              0x338u
+#define MTSU_MBX_SEQ                 0x33Cu
+#define MTSU_ACCEPT_CNT              0x340u
+#define MTSU_MISSING_CNT             0x344u
+#define MTSU_EARLY_CNT               0x348u
+#define MTSU_GLITCH_CNT              0x34Cu
+#define MTSU_REANCHOR_CNT            0x350u
+#define MTSU_MBX_ACCEPT_CNT          0x354u
+#define MTSU_MBX_REJECT_CNT          0x358u
+#define MTSU_MBX_OVERWRITE_CNT       0x35Cu
+#define MTSU_CAL_DONE_CNT            0x360u
+
+/* reference and servo interrupt status and mask */
+#define MTSU_REF_IRQ_ACCEPT          0x001u
+#define MTSU_REF_IRQ_MISSING         0x002u
+#define MTSU_REF_IRQ_EARLY           0x004u
+#define MTSU_REF_IRQ_GLITCH          0x008u
+#define MTSU_REF_IRQ_REANCHOR        0x010u
+#define MTSU_REF_IRQ_MBX_ACCEPT      0x020u
+#define MTSU_REF_IRQ_MBX_REJECT      0x040u
+#define MTSU_REF_IRQ_CAL_DONE        0x080u
+#define MTSU_REF_IRQ_SERVO_STEP      0x100u
+#define MTSU_REF_IRQ_HOLD_ENTER      0x200u
+#define MTSU_REF_IRQ_HOLD_LEAVE      0x400u
+#define MTSU_REF_IRQ_MASK_ALL        0x7FFu
+
+/* servo control and settings */
+#define MTSU_SERVO_CTRL_EN           0x00000001u
+#define MTSU_SERVO_CTRL_SRC_MBX      0x00000002u
+#define MTSU_SERVO_COUNT_MASK        0x0000000Fu
+#define MTSU_SERVO_COUNT_MIN         2u
+#define MTSU_SERVO_COUNT_MAX         15u
+#define MTSU_SERVO_GAIN_FRAC_BITS    40u
+
+/* servo status */
+#define MTSU_SERVO_STATE_MASK        0x00000003u
+#define MTSU_SERVO_STATE_SHIFT       0u
+#define MTSU_SERVO_STATE_OFF         0u
+#define MTSU_SERVO_STATE_TRACK       1u
+#define MTSU_SERVO_STATE_STEP_RUN    2u
+#define MTSU_SERVO_STATE_HOLDOVER    3u
+#define MTSU_SERVO_STEP_RUN_MASK     0x000000F0u
+#define MTSU_SERVO_STEP_RUN_SHIFT    4u
+#define MTSU_SERVO_OUTLIER_RUN_MASK  0x00000F00u
+#define MTSU_SERVO_OUTLIER_RUN_SHIFT 8u
+#define MTSU_SERVO_STEP_WAIT         0x00010000u
+
+/* high words of the 48-bit offset, frequency and adjustment */
+#define MTSU_SOFS_HI_MASK            0x0000FFFFu
+#define MTSU_SOFS_FRAC_BITS          16u
+
+/* reference control */
+#define MTSU_REF_CTRL_PPS_EN         0x00000001u
+#define MTSU_REF_CTRL_CAL_START      0x00000100u
+#define MTSU_REF_CTRL_CAL_ABORT      0x00000200u
+#define MTSU_REF_CTRL_CAL_LOG2_MASK  0x001F0000u
+#define MTSU_REF_CTRL_CAL_LOG2_SHIFT 16u
+#define MTSU_REF_CAL_LOG2_MIN        8u
+#define MTSU_REF_CAL_LOG2_MAX        16u
+#define MTSU_PPS_REANCHOR_MASK       0x0000000Fu
+
+/* reference status */
+#define MTSU_REF_STATUS_ANCHORED     0x00000001u
+#define MTSU_REF_STATUS_CAL_BUSY     0x00000002u
+#define MTSU_REF_STATUS_CAL_VALID    0x00000004u
+#define MTSU_REF_STATUS_RUN_MASK     0x000000F0u
+#define MTSU_REF_STATUS_RUN_SHIFT    4u
+#define MTSU_REF_STATUS_CODE_MASK    0x0000FF00u
+#define MTSU_REF_STATUS_CODE_SHIFT   8u
+
+/* host mailbox */
+#define MTSU_MBX_CTRL_EN             0x00000001u
+#define MTSU_MBX_SEQ_MASK            0x0000FFFFu
+
+/* ==========================================================================
  * Port page, offsets from MTSU_PORT_BASE(p)
  * ========================================================================== */
 

@@ -55,6 +55,14 @@ if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
 }
 
+# The PPS input is asynchronous and enters only the synchronizer wrappers of
+# the reference capture unit. Its phase is measured by the time-to-digital
+# code, not by this path.
+set async_ports [get_ports -quiet {pps_in}]
+if {[llength $async_ports] > 0} {
+  set_false_path -from $async_ports
+}
+
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------

@@ -14,10 +14,37 @@ module tb;
   localparam realtime HALF_PERIOD = 0.869565;
   localparam int WATCHDOG = 200000;
   localparam int COUNTERS = 34;
+  localparam int REF_COUNTERS = 13;
+  localparam int SERVO_STEP_COUNTER = 10;
   localparam int RANDOM_OPS = 3000;
 
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
+
+  // reset values of the register table
+  localparam ref_cfg_t REF_CFG_RESET = '{
+      pps_en: 1'b0,
+      cal_log2: 5'd12,
+      window: 32'h0003_0d40,
+      min_width: 32'h64,
+      guard: 32'h3e8,
+      reanchor: 4'd3,
+      mbx_en: 1'b0
+  };
+
+  localparam servo_cfg_t SERVO_CFG_RESET = '{
+      en: 1'b0,
+      src: 1'b0,
+      kp: 32'h53a,
+      ki: 32'h23e,
+      slope_gain: 32'h3bc,
+      step_thresh: 32'h3e8,
+      step_count: 4'd3,
+      outlier_thresh: 32'h0,
+      outlier_count: 4'd3,
+      interval: 32'h3b9a_ca00,
+      holdover: 32'hb2d0_5e00
+  };
 
   localparam port_cfg_t PORT_CFG_RESET = '{
       enable: 1'b0,
@@ -53,26 +80,54 @@ module tb;
   port_stat_t  [ PORTS-1:0] stat;
   port_evt_t   [ PORTS-1:0] evt;
   logic                     irq;
+  logic                     sw_step;
+  ref_cfg_t                 ref_cfg;
+  logic                     cal_start;
+  logic                     cal_abort;
+  mbx_req_t                 mbx;
+  servo_cfg_t               servo_cfg;
+  logic                     servo_step_req;
+  step_t                    servo_step;
+  logic                     servo_step_ack;
+  logic        [RATE_W-1:0] servo_rate;
+  ref_stat_t                ref_stat;
+  ref_evt_t                 ref_evt;
+  servo_stat_t              servo_stat;
+  servo_evt_t               servo_evt;
 
   mtsu_regs #(
       .CFG(CFG)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .axil_req  (req),
-      .axil_rsp  (rsp),
-      .lane_cfg  (lane_cfg),
-      .marker_cfg(marker_cfg),
-      .trk_cfg   (trk_cfg),
-      .tod_cfg   (tod_cfg),
-      .port_cfg  (port_cfg),
-      .step_valid(step_valid),
-      .step      (step),
-      .tod       (tod),
-      .rate      (rate),
-      .port_stat (stat),
-      .port_evt  (evt),
-      .irq       (irq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .axil_req      (req),
+      .axil_rsp      (rsp),
+      .lane_cfg      (lane_cfg),
+      .marker_cfg    (marker_cfg),
+      .trk_cfg       (trk_cfg),
+      .tod_cfg       (tod_cfg),
+      .port_cfg      (port_cfg),
+      .step_valid    (step_valid),
+      .step          (step),
+      .sw_step       (sw_step),
+      .ref_cfg       (ref_cfg),
+      .cal_start     (cal_start),
+      .cal_abort     (cal_abort),
+      .mbx           (mbx),
+      .servo_cfg     (servo_cfg),
+      .servo_step_req(servo_step_req),
+      .servo_step    (servo_step),
+      .servo_step_ack(servo_step_ack),
+      .servo_rate    (servo_rate),
+      .tod           (tod),
+      .rate          (rate),
+      .port_stat     (stat),
+      .port_evt      (evt),
+      .ref_stat      (ref_stat),
+      .ref_evt       (ref_evt),
+      .servo_stat    (servo_stat),
+      .servo_evt     (servo_evt),
+      .irq           (irq)
   );
 
   int cyc;
@@ -107,7 +162,13 @@ module tb;
     K_SNAP,
     K_STEP_CTRL,
     K_LIVE,
-    K_COUNTER
+    K_COUNTER,
+    K_REF_IRQ_STATUS,
+    K_REF_CTRL,
+    K_REF_LIVE,
+    K_RC_LO,
+    K_RC_HI,
+    K_REF_COUNTER
   } kind_e;
 
   function automatic int page_of(input int addr);
@@ -134,7 +195,19 @@ module tb;
         'h070: return K_SNAP_NS;
         'h074, 'h078, 'h07c, 'h080, 'h084: return K_SNAP;
         'h09c: return K_STEP_CTRL;
-        default: return (ofs >= 'h100 && ofs <= 'h14c) ? K_RW : K_UNMAPPED;
+        'h018: return K_REF_IRQ_STATUS;
+        'h01c, 'h200, 'h204, 'h208, 'h20c, 'h210, 'h214, 'h218, 'h21c, 'h220, 'h224: return K_RW;
+        'h304, 'h308, 'h30c, 'h310, 'h330, 'h334, 'h338, 'h33c: return K_RW;
+        'h300: return K_REF_CTRL;
+        'h230, 'h314: return K_REF_LIVE;
+        'h234, 'h23c, 'h244, 'h318, 'h320: return K_RC_LO;
+        'h238, 'h240, 'h248, 'h31c, 'h324: return K_RC_HI;
+        default: begin
+          if (ofs >= 'h100 && ofs <= 'h14c) return K_RW;
+          if (ofs >= 'h250 && ofs <= 'h25c) return K_REF_COUNTER;
+          if (ofs >= 'h340 && ofs <= 'h360) return K_REF_COUNTER;
+          return K_UNMAPPED;
+        end
       endcase
     end
     if (page > PORTS) return K_UNMAPPED;
@@ -175,6 +248,13 @@ module tb;
       'h044, 'h04c: return 32'h0000_0fff;
       'h054, 'h058, 'h090: return 32'h3fff_ffff;
       'h05c, 'h098: return 32'h0000_ffff;
+      'h01c: return 32'h0000_07ff;
+      'h200: return 32'h0000_0003;
+      'h214, 'h21c, 'h310: return 32'h0000_000f;
+      'h204, 'h208, 'h20c, 'h210, 'h218, 'h220, 'h224: return 32'hffff_ffff;
+      'h304, 'h308, 'h30c, 'h334: return 32'hffff_ffff;
+      'h330: return 32'h0000_0001;
+      'h338, 'h33c: return 32'h0000_ffff;
       default: return 32'h00ff_ffff;
     endcase
   endfunction
@@ -197,6 +277,19 @@ module tb;
       'h054: return 32'h3b9a_ca00;
       'h058: return 32'h0001_86a0;
       'h05c: return 32'h0000_028f;
+      'h204: return 32'h0000_053a;
+      'h208: return 32'h0000_023e;
+      'h20c: return 32'h0000_03bc;
+      'h210: return 32'h0000_03e8;
+      'h214: return 32'h0000_0003;
+      'h21c: return 32'h0000_0003;
+      'h220: return 32'h3b9a_ca00;
+      'h224: return 32'hb2d0_5e00;
+      'h300: return 32'h000c_0000;
+      'h304: return 32'h0003_0d40;
+      'h308: return 32'h0000_0064;
+      'h30c: return 32'h0000_03e8;
+      'h310: return 32'h0000_0003;
       default: return 32'h0;
     endcase
   endfunction
@@ -215,22 +308,25 @@ module tb;
     all_addr.delete();
     rw_addr.delete();
     for (int page = 0; page <= MAX_PORTS; page++) begin
-      for (int ofs = 0; ofs < 'h300; ofs += 4) begin
+      for (int ofs = 0; ofs < 'h400; ofs += 4) begin
         int a = (page << 12) | ofs;
         if (kind(a) != K_UNMAPPED) all_addr.push_back(a);
-        if (kind(a) inside {K_RW, K_STAGE, K_APPLY}) rw_addr.push_back(a);
+        if (kind(a) inside {K_RW, K_STAGE, K_APPLY, K_REF_CTRL}) rw_addr.push_back(a);
       end
     end
   endfunction
 
   // model state
-  logic        [31:0] mdl           [int];
+  logic        [31:0] mdl            [int];
   logic        [31:0] stage_rate;
   logic        [31:0] stage_nominal;
   logic        [31:0] irq_status;
   tod_t               snap_mdl;
   logic        [11:0] applied_mdl;
-  int unsigned        cnt           [PORTS][COUNTERS];
+  int unsigned        cnt            [       PORTS] [COUNTERS];
+  int unsigned        ref_cnt        [REF_COUNTERS];
+  logic        [10:0] ref_irq_status;
+  logic        [31:0] rc_hi          [int];
 
   function automatic void model_reset();
     mdl.delete();
@@ -241,6 +337,18 @@ module tb;
     snap_mdl      = '0;
     applied_mdl   = '0;
     foreach (cnt[p, c]) cnt[p][c] = 0;
+    foreach (ref_cnt[c]) ref_cnt[c] = 0;
+    ref_irq_status = '0;
+    rc_hi.delete();
+    foreach (all_addr[i]) if (kind(all_addr[i]) == K_RC_HI) rc_hi[all_addr[i]] = '0;
+  endfunction
+
+  // CAL_LOG2 is held to 8..16
+  function automatic logic [31:0] ref_ctrl_value(input logic [31:0] value);
+    logic [4:0] log2 = value[20:16];
+    if (log2 < 8) log2 = 8;
+    if (log2 > 16) log2 = 16;
+    return {11'd0, log2, 15'd0, value[0]};
   endfunction
 
   function automatic int group_of(input int addr);
@@ -266,7 +374,44 @@ module tb;
         mdl[a]   = ((mdl[a] & ~m) | (data & m)) & 32'hfff;
         mdl[a-4] = (ofs_of(a) == 'h044) ? stage_rate : stage_nominal;
       end
+      K_REF_CTRL: mdl[a] = ref_ctrl_value((mdl[a] & ~m) | (data & m));
       default: ;
+    endcase
+  endfunction
+
+  function automatic int ref_counter_index(input int ofs);
+    if (ofs >= 'h340) return (ofs - 'h340) / 4;
+    return 9 + (ofs - 'h250) / 4;
+  endfunction
+
+  // reference and servo status as the document lays it out
+  function automatic logic [31:0] ref_live_value(input int addr);
+    logic [31:0] v = '0;
+    if (ofs_of(addr) == 'h230) begin
+      v[1:0]  = servo_stat.state;
+      v[7:4]  = servo_stat.step_run;
+      v[11:8] = servo_stat.outlier_run;
+      v[16]   = servo_stat.step_wait;
+    end else begin
+      v[0]    = ref_stat.anchored;
+      v[1]    = ref_stat.cal_busy;
+      v[2]    = ref_stat.cal_valid;
+      v[7:4]  = ref_stat.run;
+      v[15:8] = ref_stat.code;
+    end
+    return v;
+  endfunction
+
+  // low word of an RC pair and the high word it captures
+  function automatic logic [63:0] rc_pair(input int addr);
+    case (ofs_of(
+        addr
+    ))
+      'h234:   return 64'(servo_stat.offset);
+      'h23c:   return 64'(servo_stat.freq);
+      'h244:   return 64'(servo_stat.adj);
+      'h318:   return 64'(ref_stat.offset);
+      default: return ref_stat.tb;
     endcase
   endfunction
 
@@ -376,6 +521,45 @@ module tb;
     evt_was_random <= evt_random;
   end
 
+  // reference capture and servo status and events
+  ref_evt_t    ref_evt_draw;
+  servo_evt_t  servo_evt_draw;
+  ref_stat_t   ref_stat_draw;
+  servo_stat_t servo_stat_draw;
+
+  always @(posedge clk) begin
+    if (evt_random) begin
+      for (int b = 0; b < $bits(ref_evt_t); b++) begin
+        ref_evt_draw[b] = ($urandom_range(evt_rate - 1) == 0);
+      end
+      for (int b = 0; b < $bits(servo_evt_t); b++) begin
+        servo_evt_draw[b] = ($urandom_range(evt_rate - 1) == 0);
+      end
+      ref_evt   <= ref_evt_draw;
+      servo_evt <= servo_evt_draw;
+    end else if (evt_was_random) begin
+      ref_evt   <= '0;
+      servo_evt <= '0;
+    end
+    if (stat_random && $urandom_range(7) == 0) begin
+      for (int w = 0; w < $bits(ref_stat_t); w += 32) ref_stat_draw[w+:32] = $urandom;
+      for (int w = 0; w < $bits(servo_stat_t); w += 32) servo_stat_draw[w+:32] = $urandom;
+      ref_stat   <= ref_stat_draw;
+      servo_stat <= servo_stat_draw;
+    end
+    if (stat_random && $urandom_range(3) == 0) servo_rate <= RATE_W'({$urandom, $urandom});
+  end
+
+  // The servo holds its request until it is acknowledged, and drops it
+  // when a software step is issued.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      servo_step_req <= 1'b0;
+    end else if (servo_step_ack || sw_step) begin
+      servo_step_req <= 1'b0;
+    end
+  end
+
   // ==========================================================================
   // AXI4-Lite driver
   // ==========================================================================
@@ -403,6 +587,8 @@ module tb;
   int      wr_open   [int];
   rd_exp_t rd_exp    [$];
   int last_aw_cyc, last_w_cyc, last_ar_cyc;
+  int          aw_cyc_of  [int];
+  int          w_cyc_of   [int];
   logic [ 1:0] last_bresp;
   logic [31:0] last_rdata;
   logic [ 1:0] last_rresp;
@@ -424,6 +610,8 @@ module tb;
     aw_done = 0;
     w_done  = 0;
     wr_done = 0;
+    aw_cyc_of.delete();
+    w_cyc_of.delete();
   endfunction
 
   // address, data and read address channels
@@ -447,12 +635,14 @@ module tb;
       w_next  = w_idx;
       ar_next = ar_idx;
       if (req.awvalid && rsp.awready) begin
-        aw_next     = aw_idx + 1;
-        last_aw_cyc = cyc;
+        aw_next           = aw_idx + 1;
+        last_aw_cyc       = cyc;
+        aw_cyc_of[aw_idx] = cyc;
       end
       if (req.wvalid && rsp.wready) begin
-        w_next     = w_idx + 1;
-        last_w_cyc = cyc;
+        w_next          = w_idx + 1;
+        last_w_cyc      = cyc;
+        w_cyc_of[w_idx] = cyc;
       end
       if (req.arvalid && rsp.arready) begin
         ar_next     = ar_idx + 1;
@@ -523,12 +713,15 @@ module tb;
         a
     ))
       K_UNMAPPED: e.resp = SLVERR;
-      K_CONST, K_RW, K_STAGE, K_APPLY: begin
+      K_CONST, K_RW, K_STAGE, K_APPLY, K_REF_CTRL: begin
         e.data  = mdl[a];
         e.check = !wr_open.exists(group_of(a)) || wr_open[group_of(a)] == 0;
       end
       K_IRQ_STATUS: e.data = irq_status;
-      K_APPLIED_LO, K_APPLIED_HI, K_LIVE, K_STEP_CTRL: e.defer = 1'b1;
+      K_REF_IRQ_STATUS: e.data = 32'(ref_irq_status);
+      K_APPLIED_LO, K_APPLIED_HI, K_LIVE, K_STEP_CTRL, K_REF_LIVE, K_RC_LO: e.defer = 1'b1;
+      K_RC_HI: e.data = rc_hi[a];
+      K_REF_COUNTER: e.data = ref_cnt[ref_counter_index(ofs_of(a))];
       K_SNAP_NS: begin
         snap_mdl = tod;
         e.data   = 32'(snap_mdl.ns);
@@ -551,12 +744,25 @@ module tb;
   endfunction
 
   // deferred values are those sampled in the cycle after the handshake
-  int                     defer_idx;
-  int                     defer_addr;
-  wr_t                    b_item;
-  rd_exp_t                r_item;
-  logic    [COUNTERS-1:0] evt_vec;
-  int                     last_step_cyc;
+  int                      defer_idx;
+  int                      defer_addr;
+  wr_t                     b_item;
+  rd_exp_t                 r_item;
+  logic     [COUNTERS-1:0] evt_vec;
+  int                      last_step_cyc;
+  logic     [        63:0] pair;
+  logic     [  RATE_W-1:0] servo_rate_prev;
+
+  // outputs toward the reference capture unit and the servo, as seen
+  int                      cal_start_seen;
+  int                      cal_abort_seen;
+  int                      last_cal_start_cyc;
+  int                      sw_step_seen;
+  int                      last_sw_step_cyc;
+  int                      ack_seen;
+  int                      last_ack_cyc;
+  mbx_req_t                commits            [$];
+  int                      commit_cyc         [$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -574,6 +780,12 @@ module tb;
           end
           K_APPLIED_HI: rd_exp[defer_idx].data = 32'(applied_mdl);
           K_LIVE: rd_exp[defer_idx].data = live_value(defer_addr);
+          K_REF_LIVE: rd_exp[defer_idx].data = ref_live_value(defer_addr);
+          K_RC_LO: begin
+            pair = rc_pair(defer_addr);
+            rd_exp[defer_idx].data = pair[31:0];
+            rc_hi[defer_addr+4] = pair[63:32];
+          end
           default: rd_exp[defer_idx].check = 1'b0;
         endcase
         defer_idx = -1;
@@ -592,6 +804,9 @@ module tb;
       while (wr_done < aw_done && wr_done < w_done) begin
         if (kind(wr_list[wr_done].addr) == K_IRQ_STATUS) begin
           irq_status &= ~(wr_list[wr_done].data & strb_mask(wr_list[wr_done].strb));
+        end
+        if (kind(wr_list[wr_done].addr) == K_REF_IRQ_STATUS) begin
+          ref_irq_status &= ~11'(wr_list[wr_done].data & strb_mask(wr_list[wr_done].strb));
         end
         wr_done++;
       end
@@ -619,6 +834,71 @@ module tb;
         if (|evt[p].gray_jump) irq_status[8*p+3] = 1'b1;
         if (evt[p].resync) irq_status[8*p+4] = 1'b1;
       end
+
+      // reference capture and servo events, in the order of the register map
+      if (ref_evt.accept) ref_cnt[0]++;
+      if (ref_evt.missing) ref_cnt[1]++;
+      if (ref_evt.early) ref_cnt[2]++;
+      if (ref_evt.glitch) ref_cnt[3]++;
+      if (ref_evt.reanchor) ref_cnt[4]++;
+      if (ref_evt.mbx_accept) ref_cnt[5]++;
+      if (ref_evt.mbx_reject) ref_cnt[6]++;
+      if (ref_evt.mbx_overwrite) ref_cnt[7]++;
+      if (ref_evt.cal_done) ref_cnt[8]++;
+      if (servo_evt.update) ref_cnt[9]++;
+      if (servo_step_ack) ref_cnt[SERVO_STEP_COUNTER]++;
+      if (servo_evt.outlier) ref_cnt[11]++;
+      if (servo_evt.hold_enter) ref_cnt[12]++;
+      if (ref_evt.accept) ref_irq_status[0] = 1'b1;
+      if (ref_evt.missing) ref_irq_status[1] = 1'b1;
+      if (ref_evt.early) ref_irq_status[2] = 1'b1;
+      if (ref_evt.glitch) ref_irq_status[3] = 1'b1;
+      if (ref_evt.reanchor) ref_irq_status[4] = 1'b1;
+      if (ref_evt.mbx_accept) ref_irq_status[5] = 1'b1;
+      if (ref_evt.mbx_reject) ref_irq_status[6] = 1'b1;
+      if (ref_evt.cal_done) ref_irq_status[7] = 1'b1;
+      if (servo_step_ack) ref_irq_status[8] = 1'b1;
+      if (servo_evt.hold_enter) ref_irq_status[9] = 1'b1;
+      if (servo_evt.hold_leave) ref_irq_status[10] = 1'b1;
+
+      // pulses toward the units
+      if (cal_start) begin
+        cal_start_seen++;
+        last_cal_start_cyc = cyc;
+      end
+      if (cal_abort) cal_abort_seen++;
+      if (cal_start && cal_abort) fail("CAL_START and CAL_ABORT pulses together");
+      if (mbx.commit) begin
+        commits.push_back(mbx);
+        commit_cyc.push_back(cyc);
+      end
+      if (sw_step) begin
+        sw_step_seen++;
+        last_sw_step_cyc = cyc;
+        if (!step_valid) fail("sw_step without a step pulse");
+      end
+      if (servo_step_ack) begin
+        ack_seen++;
+        last_ack_cyc = cyc;
+        if (!step_valid || step !== servo_step) fail("servo step acknowledged but not issued");
+        if (sw_step) fail("servo and software step in one pulse");
+      end
+      if (step_valid && !sw_step && !servo_step_ack) fail("step pulse of no source");
+
+      // The applied rate follows the servo while SERVO_CTRL.EN is set and
+      // RATE otherwise, one cycle later. Checked while no write to either is
+      // in flight.
+      if ((!wr_open.exists(
+              'h200
+          ) || wr_open['h200] == 0) && (!wr_open.exists(
+              'h040
+          ) || wr_open['h040] == 0)) begin
+        if (tod_cfg.rate !== (mdl['h200][0] ? servo_rate_prev : {mdl['h044][11:0], mdl['h040]}))
+        begin
+          fail($sformatf("rate mux gave 0x%011x with SERVO_CTRL 0x%0x", tod_cfg.rate, mdl['h200]));
+        end
+      end
+      servo_rate_prev = servo_rate;
 
       // write response
       if (rsp.bvalid && req.bready) begin
@@ -702,6 +982,12 @@ module tb;
         fail("ready or response in reset");
       end
       if (step_valid || irq) fail("step or irq in reset");
+      if (sw_step || servo_step_ack || cal_start || cal_abort || mbx.commit) begin
+        fail("pulse toward the reference units in reset");
+      end
+      if (ref_cfg !== REF_CFG_RESET || servo_cfg !== SERVO_CFG_RESET) begin
+        fail("reference or servo configuration not at reset values");
+      end
       if (lane_cfg !== LANE_CFG_DEFAULT || trk_cfg !== TRK_CFG_DEFAULT
           || tod_cfg !== TOD_CFG_DEFAULT || marker_cfg.interval !== 16'd16384
           || marker_cfg.table_m !== '0) begin
@@ -744,7 +1030,8 @@ module tb;
       if (kind(
               all_addr[i]
           ) inside {K_CONST, K_RW, K_STAGE, K_APPLY, K_IRQ_STATUS, K_COUNTER, K_SNAP, K_SNAP_NS,
-                    K_LIVE, K_APPLIED_LO}) begin
+                    K_LIVE, K_APPLIED_LO, K_REF_IRQ_STATUS, K_REF_CTRL, K_REF_LIVE, K_RC_LO,
+                    K_RC_HI, K_REF_COUNTER}) begin
         post_read(all_addr[i]);
       end
     end
@@ -752,7 +1039,7 @@ module tb;
   endtask
 
   function automatic int avoid_side_effects(input int addr);
-    return (kind(addr) inside {K_STEP_CTRL, K_IRQ_STATUS}) ? 'h0ffc : addr;
+    return (kind(addr) inside {K_STEP_CTRL, K_IRQ_STATUS, K_REF_IRQ_STATUS}) ? 'h0ffc : addr;
   endfunction
 
   task automatic random_traffic(input int ops, input bit with_events);
@@ -882,6 +1169,7 @@ module tb;
     int          c;
     evt_random = 1'b0;
     repeat (2) @(posedge clk);
+    write_reg('h001c, 32'h0);
     write_reg('h0010, 32'hffff_ffff);
     write_reg('h0014, 32'hffff_ffff);
     for (int p = 0; p < PORTS; p++) begin
@@ -889,11 +1177,11 @@ module tb;
         @(negedge clk);
         pulse_event(p, src);
         @(negedge clk);
-        if (irq !== 1'b0 && p == 0 && src == 0) fail("irq one cycle count_new the event");
+        if (irq !== 1'b0 && p == 0 && src == 0) fail("irq one cycle after the event");
         @(negedge clk);
-        if (irq !== 1'b0 && p == 0 && src == 0) fail("irq two cycles count_new the event");
+        if (irq !== 1'b0 && p == 0 && src == 0) fail("irq two cycles after the event");
         @(negedge clk);
-        if (irq !== 1'b1) fail($sformatf("irq low three cycles count_new event %0d.%0d", p, src));
+        if (irq !== 1'b1) fail($sformatf("irq low three cycles after event %0d.%0d", p, src));
       end
     end
     read_reg('h0010, v);
@@ -909,7 +1197,7 @@ module tb;
     if (v !== (irq_built() & ~32'h1)) fail("W1C did not clear bit 0 only");
     write_reg('h0010, 32'hffff_ffff);
     repeat (2) @(posedge clk);
-    if (irq !== 1'b0) fail("irq count_new clearing all");
+    if (irq !== 1'b0) fail("irq after clearing all");
 
     // event in the cycle of the later handshake wins over the clear
     access_at(-1, 1'b1, 'h0010, 32'h2, -1, 0, h);
@@ -930,7 +1218,7 @@ module tb;
     drain();
     if (last_aw_cyc != c + 1) fail("early-event W1C misplaced");
     read_reg('h0010, v);
-    if (v[1] !== 1'b0) fail("event one cycle count_old the clear survived");
+    if (v[1] !== 1'b0) fail("event one cycle before the clear survived");
   endtask
 
   task automatic test_step();
@@ -970,7 +1258,7 @@ module tb;
       fail("second step value");
     access_at(pulse + 30, 1'b1, 'h009c, 32'h1, -1, 0, h);
     drain();
-    if (last_bresp !== OKAY || step_seen != seen + 3) fail("request count_new busy refused");
+    if (last_bresp !== OKAY || step_seen != seen + 3) fail("request after busy refused");
     read_reg('h009c, v);
     if (v[0] !== 1'b0) fail("ISSUE reads as one");
     repeat (20) @(posedge clk);
@@ -989,6 +1277,383 @@ module tb;
     drain();
   endtask
 
+
+  // ==========================================================================
+  // Reference capture and servo registers
+  // ==========================================================================
+
+  task automatic check_unit_cfg();
+    ref_cfg_t   r;
+    servo_cfg_t v;
+    r.pps_en         = mdl['h300][0];
+    r.cal_log2       = mdl['h300][20:16];
+    r.window         = mdl['h304];
+    r.min_width      = mdl['h308];
+    r.guard          = mdl['h30c];
+    r.reanchor       = mdl['h310][3:0];
+    r.mbx_en         = mdl['h330][0];
+    v.en             = mdl['h200][0];
+    v.src            = mdl['h200][1];
+    v.kp             = mdl['h204];
+    v.ki             = mdl['h208];
+    v.slope_gain     = mdl['h20c];
+    v.step_thresh    = mdl['h210];
+    v.step_count     = mdl['h214][3:0];
+    v.outlier_thresh = mdl['h218];
+    v.outlier_count  = mdl['h21c][3:0];
+    v.interval       = mdl['h220];
+    v.holdover       = mdl['h224];
+    if (ref_cfg !== r) fail("ref_cfg differs from the registers");
+    if (servo_cfg !== v) fail("servo_cfg differs from the registers");
+  endtask
+
+  // core edge at which write idx takes effect, without response backpressure
+  function automatic int effect_cycle(input int idx);
+    return ((aw_cyc_of[idx] > w_cyc_of[idx]) ? aw_cyc_of[idx] : w_cyc_of[idx]) + 1;
+  endfunction
+
+  task automatic test_ref_ctrl();
+    logic [31:0] v;
+    int          start_count;
+    int          abort_count;
+    int          idx;
+    int          log2_values [7] = '{0, 7, 8, 12, 16, 17, 31};
+    evt_random = 1'b0;
+    gap_max    = 0;
+    stall_max  = 0;
+    foreach (log2_values[i]) begin
+      write_reg('h300, (log2_values[i] << 16) | 1);
+      read_reg('h300, v);
+      if (v !== ref_ctrl_value((log2_values[i] << 16) | 1)) begin
+        fail($sformatf("CAL_LOG2 %0d read back 0x%08x", log2_values[i], v));
+      end
+    end
+
+    // write-only bits, one pulse per write, and START taking ABORT
+    start_count = cal_start_seen;
+    abort_count = cal_abort_seen;
+    post_write('h300, 32'h000c_0100);
+    idx = wr_list.size() - 1;
+    drain();
+    if (cal_start_seen != start_count + 1) fail("CAL_START gave no pulse");
+    if (last_cal_start_cyc != effect_cycle(idx) + 1) begin
+      fail(
+          $sformatf(
+          "CAL_START pulse in cycle %0d, write effect in %0d", last_cal_start_cyc, effect_cycle(idx)
+          ));
+    end
+    read_reg('h300, v);
+    if (v !== 32'h000c_0000) fail($sformatf("REF_CTRL reads 0x%08x after CAL_START", v));
+    write_reg('h300, 32'h000c_0200);
+    if (cal_abort_seen != abort_count + 1) fail("CAL_ABORT gave no pulse");
+    read_reg('h300, v);
+    if (v !== 32'h000c_0000) fail($sformatf("REF_CTRL reads 0x%08x after CAL_ABORT", v));
+    write_reg('h300, 32'h000c_0301);
+    if (cal_start_seen != start_count + 2 || cal_abort_seen != abort_count + 1) begin
+      fail("CAL_START with CAL_ABORT did not start alone");
+    end
+    post_write('h300, 32'h0000_0300, 4'b1101);
+    drain();
+    if (cal_start_seen != start_count + 2 || cal_abort_seen != abort_count + 1) begin
+      fail("pulse from a write without byte 1");
+    end
+    check_unit_cfg();
+  endtask
+
+  task automatic test_mailbox();
+    int          first;
+    int          seq_idx[2];
+    logic [31:0] v;
+    evt_random = 1'b0;
+    gap_max    = 0;
+    stall_max  = 0;
+    write_reg('h330, 32'h1);
+    first = commits.size();
+
+    // back to back, and an offset write right behind the commit
+    post_write('h334, 32'hdead_beef);
+    post_write('h338, 32'h1234_8765);
+    post_write('h33c, 32'hffff_0042);
+    seq_idx[0] = wr_list.size() - 1;
+    post_write('h334, 32'h0bad_f00d);
+    post_write('h33c, 32'h0000_ff43, 4'b0001);
+    seq_idx[1] = wr_list.size() - 1;
+    drain();
+
+    if (commits.size() != first + 2) begin
+      fail($sformatf("%0d mailbox commits, expected 2", commits.size() - first));
+    end else begin
+      if (commits[first].offset !== 48'h8765_dead_beef || commits[first].seq !== 16'h0042) begin
+        fail($sformatf("first commit 0x%012x seq 0x%04x", commits[first].offset, commits[first].seq
+             ));
+      end
+      if (commits[first+1].offset !== 48'h8765_0bad_f00d || commits[first+1].seq !== 16'h0043) begin
+        fail($sformatf(
+             "second commit 0x%012x seq 0x%04x", commits[first+1].offset, commits[first+1].seq));
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (commit_cyc[first+i] != effect_cycle(seq_idx[i])) begin
+          fail($sformatf(
+               "commit in cycle %0d, MBX_SEQ write effect in %0d",
+               commit_cyc[first+i],
+               effect_cycle(
+                   seq_idx[i]
+               )
+               ));
+        end
+      end
+    end
+    read_reg('h33c, v);
+    if (v !== 32'h0000_0043) fail($sformatf("MBX_SEQ reads 0x%08x", v));
+    check_unit_cfg();
+  endtask
+
+  // event pulse of REF_IRQ_STATUS bit src in the cycle after the next edge
+  task automatic pulse_ref_event(input int source);
+    @(posedge clk);
+    case (source)
+      0: ref_evt.accept <= 1'b1;
+      1: ref_evt.missing <= 1'b1;
+      2: ref_evt.early <= 1'b1;
+      3: ref_evt.glitch <= 1'b1;
+      4: ref_evt.reanchor <= 1'b1;
+      5: ref_evt.mbx_accept <= 1'b1;
+      6: ref_evt.mbx_reject <= 1'b1;
+      7: ref_evt.cal_done <= 1'b1;
+      9: servo_evt.hold_enter <= 1'b1;
+      default: servo_evt.hold_leave <= 1'b1;
+    endcase
+    @(posedge clk);
+    ref_evt   <= '0;
+    servo_evt <= '0;
+  endtask
+
+  task automatic test_ref_irq();
+    logic [31:0] v;
+    int          h;
+    evt_random = 1'b0;
+    repeat (2) @(posedge clk);
+    write_reg('h0014, 32'h0);
+    write_reg('h0018, 32'h7ff);
+    write_reg('h001c, 32'hffff_ffff);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) fail("irq with REF_IRQ_STATUS clear");
+    for (int src = 0; src < 11; src++) begin
+      if (src == 8) continue;
+      @(negedge clk);
+      pulse_ref_event(src);
+      @(negedge clk);
+      if (irq !== 1'b0 && src == 0) fail("irq one cycle after the reference event");
+      @(negedge clk);
+      if (irq !== 1'b0 && src == 0) fail("irq two cycles after the reference event");
+      @(negedge clk);
+      if (irq !== 1'b1) fail($sformatf("irq low three cycles after reference event %0d", src));
+    end
+    read_reg('h0018, v);
+    if (v !== 32'h0000_06ff) fail($sformatf("REF_IRQ_STATUS 0x%08x", v));
+
+    // mask and W1C
+    write_reg('h001c, 32'h0);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail("irq with REF_IRQ_MASK clear");
+    write_reg('h001c, 32'h7ff);
+    write_reg('h0018, 32'h0000_0001);
+    read_reg('h0018, v);
+    if (v !== 32'h0000_06fe) fail("REF_IRQ_STATUS W1C did not clear bit 0 only");
+    write_reg('h0018, 32'hffff_ffff);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail("irq after clearing REF_IRQ_STATUS");
+
+    // event in the cycle of the later handshake wins over the clear
+    access_at(-1, 1'b1, 'h0018, 32'h2, -1, 0, h);
+    pulse_ref_event(1);
+    drain();
+    read_reg('h0018, v);
+    if (v[1] !== 1'b1) fail("reference event lost to a clear in the same cycle");
+    write_reg('h0018, 32'h7ff);
+  endtask
+
+  // RC pairs: the high word read later returns the copy captured by the
+  // low word read, whatever the status did in between
+  task automatic test_rc_capture();
+    int pairs[5] = '{'h234, 'h23c, 'h244, 'h318, 'h320};
+    evt_random  = 1'b0;
+    stat_random = 1'b0;
+    gap_max     = 0;
+    stall_max   = 0;
+    foreach (pairs[i]) begin
+      @(posedge clk);
+      for (int w = 0; w < $bits(ref_stat_t); w += 32) ref_stat_draw[w+:32] = $urandom;
+      for (int w = 0; w < $bits(servo_stat_t); w += 32) servo_stat_draw[w+:32] = $urandom;
+      ref_stat   <= ref_stat_draw;
+      servo_stat <= servo_stat_draw;
+      repeat (2) @(posedge clk);
+      post_read(pairs[i]);
+      repeat (3) @(posedge clk);
+      ref_stat   <= ~ref_stat_draw;
+      servo_stat <= ~servo_stat_draw;
+      repeat (2) @(posedge clk);
+      post_read(pairs[i] + 4);
+      post_read('h230);
+      post_read('h314);
+      drain();
+    end
+  endtask
+
+  task automatic check_rate_follows_servo(input string msg);
+    logic [RATE_W-1:0] previous;
+    for (int i = 0; i < 8; i++) begin
+      @(negedge clk);
+      previous = servo_rate;
+      @(negedge clk);
+      if (tod_cfg.rate !== previous) fail(msg);
+    end
+  endtask
+
+  task automatic test_rate_mux();
+    logic [31:0] v;
+    evt_random  = 1'b0;
+    stat_random = 1'b1;
+    gap_max     = 0;
+    stall_max   = 0;
+    write_reg('h0040, 32'h1234_5678);
+    write_reg('h0044, 32'h0000_01bc);
+    write_reg('h0200, 32'h1);
+    repeat (20) @(posedge clk);
+    check_rate_follows_servo("rate not taken from the servo while enabled");
+
+    // rate writes under the servo are stored and read back
+    write_reg('h0040, 32'h0bad_cafe);
+    write_reg('h0044, 32'h0000_01be);
+    repeat (10) @(posedge clk);
+    check_rate_follows_servo("rate write reached the counter under the servo");
+    read_reg('h0040, v);
+    if (v !== 32'h0bad_cafe) fail("RATE_LO under the servo not read back");
+    write_reg('h0200, 32'h0);
+    @(posedge clk);
+    if (tod_cfg.rate !== 44'h1be_0bad_cafe) fail("RATE not applied after the servo was disabled");
+    stat_random = 1'b0;
+  endtask
+
+  task automatic servo_request(input step_t value, output int visible_cyc);
+    @(posedge clk);
+    servo_step     <= value;
+    servo_step_req <= 1'b1;
+    visible_cyc = cyc + 1;
+  endtask
+
+  function automatic step_t sw_step_value(input logic neg);
+    return '{neg: neg, sec: {mdl['h098][15:0], mdl['h094]}, ns: mdl['h090][29:0]};
+  endfunction
+
+  task automatic expect_no_servo_step(input int acks, input string name);
+    repeat (40) @(posedge clk);
+    if (ack_seen != acks) fail($sformatf("%s: cancelled servo step was issued", name));
+    if (servo_step_req) fail($sformatf("%s: servo request not dropped", name));
+  endtask
+
+  // A servo step is issued in the first cycle in which BUSY is clear and no
+  // software step takes effect, and its pulse follows in the next cycle.
+  task automatic test_step_arbitration();
+    step_t        servo_value;
+    int           r;
+    int           h;
+    int           pulse;
+    int           acks;
+    int           steps;
+    int           sws;
+    logic  [31:0] v;
+    evt_random  = 1'b0;
+    stat_random = 1'b0;
+    gap_max     = 0;
+    stall_max   = 0;
+    write_reg('h0090, 32'd7);
+    write_reg('h0094, 32'd1);
+    write_reg('h0098, 32'd0);
+    repeat (40) @(posedge clk);
+
+    // servo step alone
+    acks        = ack_seen;
+    steps       = step_seen;
+    sws         = sw_step_seen;
+    servo_value = '{neg: 1'b1, sec: 48'd1, ns: 30'd999_999_999};
+    servo_request(servo_value, r);
+    repeat (4) @(posedge clk);
+    if (ack_seen != acks + 1 || step_seen != steps + 1 || sw_step_seen != sws) begin
+      fail("servo step alone not issued once");
+    end
+    if (last_ack_cyc != r + 1 || last_step_cyc != r + 1) begin
+      fail($sformatf("servo step pulse in cycle %0d, request from %0d", last_step_cyc, r));
+    end
+    if (step !== servo_value) fail("servo step value");
+    pulse = last_step_cyc;
+    read_reg('h009c, v);
+    if (v[31] !== 1'b1) fail("BUSY clear after a servo step");
+
+    // software ISSUE during the servo step's BUSY is refused
+    access_at(pulse + 10, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    drain();
+    if (last_bresp !== SLVERR) fail("ISSUE during a servo step's BUSY not refused");
+    if (step_seen != steps + 1) fail("refused ISSUE pulsed");
+    access_at(pulse + 30, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    drain();
+    if (last_bresp !== OKAY) fail("ISSUE after a servo step's BUSY refused");
+    if (last_sw_step_cyc != pulse + 33 || sw_step_seen != sws + 1) begin
+      fail($sformatf(
+           "software step pulse in cycle %0d after servo pulse %0d", last_sw_step_cyc, pulse));
+    end
+    if (step !== sw_step_value(1'b0)) fail("software step value after a servo step");
+    pulse       = last_sw_step_cyc;
+
+    // servo step waits while BUSY
+    acks        = ack_seen;
+    servo_value = '{neg: 1'b0, sec: 48'd0, ns: 30'd123};
+    repeat (2) @(posedge clk);
+    servo_request(servo_value, r);
+    while (cyc < pulse + 36) @(posedge clk);
+    if (ack_seen != acks + 1) fail("waiting servo step not issued");
+    if (last_ack_cyc != pulse + 33) begin
+      fail($sformatf("waiting servo step pulse in cycle %0d, BUSY from %0d", last_ack_cyc, pulse));
+    end
+    if (step !== servo_value) fail("waiting servo step value");
+    pulse = last_ack_cyc;
+    sws   = sw_step_seen;
+    access_at(pulse + 29, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    drain();
+    if (last_bresp !== SLVERR) fail("ISSUE in the last BUSY cycle of a servo step not refused");
+    if (sw_step_seen != sws) fail("refused ISSUE pulsed");
+
+    // software step and servo request in one cycle, BUSY clear
+    repeat (40) @(posedge clk);
+    acks  = ack_seen;
+    sws   = sw_step_seen;
+    steps = step_seen;
+    access_at(-1, 1'b1, 'h009c, 32'h3, -1, 0, h);
+    @(posedge clk);
+    servo_request('{neg: 1'b0, sec: 48'd2, ns: 30'd5}, r);
+    if (r != h + 1) fail($sformatf("tie set up wrong, request %0d, handshake %0d", r, h));
+    repeat (3) @(posedge clk);
+    if (sw_step_seen != sws + 1 || last_sw_step_cyc != h + 2) fail("software step lost a tie");
+    if (step !== sw_step_value(1'b1)) fail("tie step value");
+    pulse = last_sw_step_cyc;
+
+    // servo step waiting in BUSY, software step in the first free cycle
+    servo_request('{neg: 1'b1, sec: 48'd0, ns: 30'd77}, r);
+    access_at(pulse + 30, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    drain();
+    if (last_bresp !== OKAY) fail("ISSUE in the first free cycle refused");
+    if (sw_step_seen != sws + 2 || last_sw_step_cyc != pulse + 33) begin
+      fail("software step at the end of BUSY not issued");
+    end
+    expect_no_servo_step(acks, "software step at the end of BUSY");
+    if (step_seen != steps + 2) fail("step pulses in the tie cases");
+
+    // servo step counter and interrupt
+    post_read('h0254);
+    post_read('h0018);
+    drain();
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -1001,6 +1666,12 @@ module tb;
     step_seen  = 0;
     evt        = '0;
     stat       = '0;
+    ref_evt    = '0;
+    servo_evt  = '0;
+    ref_stat   = '0;
+    servo_stat = '0;
+    servo_step = '0;
+    servo_rate = RATE_NOMINAL;
     evt_random = 1'b0;
     gap_max    = 0;
     stall_max  = 0;
@@ -1044,6 +1715,19 @@ module tb;
     test_step();
     $display("cycle %0d: snapshot", cyc);
     test_snapshot();
+    check_unit_cfg();
+    $display("cycle %0d: reference control", cyc);
+    test_ref_ctrl();
+    $display("cycle %0d: mailbox commit", cyc);
+    test_mailbox();
+    $display("cycle %0d: reference interrupts", cyc);
+    test_ref_irq();
+    $display("cycle %0d: high word captures", cyc);
+    test_rc_capture();
+    $display("cycle %0d: rate under the servo", cyc);
+    test_rate_mux();
+    $display("cycle %0d: step arbitration", cyc);
+    test_step_arbitration();
 
     $display("cycle %0d: reset in traffic", cyc);
     // reset in mid-traffic, then access in the first cycle
@@ -1063,6 +1747,7 @@ module tb;
     gap_max   = 2;
     stall_max = 2;
     random_traffic(RANDOM_OPS / 2, 1'b1);
+    check_unit_cfg();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

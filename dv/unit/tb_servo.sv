@@ -1,0 +1,952 @@
+// ============================================================================
+// tb_servo.sv : servo unit testbench against the C model
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb;
+  import mtsu_pkg::*;
+
+  // ==========================================================================
+  // Model imports
+  // ==========================================================================
+
+  import "DPI-C" function void mtsu_servo_model_reset();
+  import "DPI-C" function void mtsu_servo_model_config(
+    input int en,
+    input int src,
+    input longint kp,
+    input longint ki,
+    input longint slope_gain,
+    input longint step_thresh,
+    input int step_count,
+    input longint outlier_thresh,
+    input int outlier_count,
+    input longint interval,
+    input longint holdover,
+    input longint rate_limit,
+    input longint tb_now
+  );
+  import "DPI-C" function int mtsu_servo_model_sample(
+    input int src,
+    input longint offset,
+    input longint tb,
+    input longint tb_now
+  );
+  import "DPI-C" function int mtsu_servo_model_poll(input longint tb_now);
+  import "DPI-C" function void mtsu_servo_model_sw_step(input longint tb_now);
+  import "DPI-C" function int mtsu_servo_model_pending();
+  import "DPI-C" function int mtsu_servo_model_check(
+    input int kind,
+    input longint freq,
+    input longint adj,
+    input longint offset,
+    input int hold_leave
+  );
+  import "DPI-C" function int mtsu_servo_model_check_step(
+    input int neg,
+    input longint sec,
+    input longint ns
+  );
+  import "DPI-C" function int mtsu_servo_model_kind();
+  import "DPI-C" function real mtsu_servo_model_freq();
+  import "DPI-C" function real mtsu_servo_model_adj();
+  import "DPI-C" function longint mtsu_servo_model_step_ns();
+  import "DPI-C" function int mtsu_servo_model_step_run();
+  import "DPI-C" function int mtsu_servo_model_outlier_run();
+  import "DPI-C" function void mtsu_servo_model_ref_set(
+    input real t_ns,
+    input real ref_ns,
+    input real ppm,
+    input real noise_ns,
+    input int  seed
+  );
+  import "DPI-C" function real mtsu_servo_model_ref_noise();
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam real PERIOD_NS = 1000.0 / 575.0;
+  localparam real TWO_40 = 1099511627776.0;
+  localparam int WATCHDOG = 3_000_000;
+  localparam int UPDATE_WAIT = 300;
+  localparam int HOLD_SLACK = 64;
+  localparam int ACC_W = TB_W + 24;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                     clk;
+  logic                     rst_n;
+  servo_cfg_t               cfg;
+  logic        [RATE_W-1:0] nominal;
+  logic        [      31:0] rate_limit;
+  tod_t                     tod;
+  logic                     pps_smp_valid;
+  ref_sample_t              pps_smp;
+  logic                     pps_smp_ready;
+  logic                     mbx_smp_valid;
+  ref_sample_t              mbx_smp;
+  logic                     mbx_smp_ready;
+  logic                     sw_step;
+  logic                     step_req;
+  step_t                    step;
+  logic                     step_ack;
+  logic        [RATE_W-1:0] rate;
+  servo_stat_t              stat;
+  servo_evt_t               evt;
+
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD_NS / 2.0) clk = ~clk;
+  end
+
+  mtsu_servo u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .nominal      (nominal),
+      .rate_limit   (rate_limit),
+      .tod          (tod),
+      .pps_smp_valid(pps_smp_valid),
+      .pps_smp      (pps_smp),
+      .pps_smp_ready(pps_smp_ready),
+      .mbx_smp_valid(mbx_smp_valid),
+      .mbx_smp      (mbx_smp),
+      .mbx_smp_ready(mbx_smp_ready),
+      .sw_step      (sw_step),
+      .step_req     (step_req),
+      .step         (step),
+      .step_ack     (step_ack),
+      .rate         (rate),
+      .stat         (stat),
+      .evt          (evt)
+  );
+
+  // ==========================================================================
+  // Time base
+  // ==========================================================================
+
+  // The time base counts the nominal rate from reset. Jumps are added from
+  // the stimulus, so the longest update interval takes few cycles.
+  logic [ACC_W-1:0] tb_count;
+  logic [ACC_W-1:0] tb_jump;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_count <= '0;
+      tod      <= '0;
+    end else begin
+      logic [ACC_W-1:0] acc;
+      logic [     47:0] whole_ns;
+
+      acc = tb_count + ACC_W'(nominal) + tb_jump;
+      whole_ns = acc[ACC_W-1:40];
+      tb_count <= tb_count + ACC_W'(nominal);
+      tod.tb <= acc[ACC_W-1:24];
+      tod.sec <= SEC_W'(whole_ns / 48'd1_000_000_000);
+      tod.ns <= NS_W'(whole_ns % 48'd1_000_000_000);
+      tod.frac <= acc[39:24];
+      tod.epoch <= '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  function automatic longint tb_now();
+    return longint'(tod.tb);
+  endfunction
+
+  // ==========================================================================
+  // Checks against the model
+  // ==========================================================================
+
+  int                          errors;
+  int                          kinds               [4];
+  int                          clamps;
+  int                          hold_enters;
+  int                          hold_leaves;
+  int                          steps_checked;
+  longint unsigned             model_hold_cycle;
+  longint unsigned             rtl_hold_cycle;
+  bit                          model_hold_pending;
+  bit                          rtl_hold_pending;
+  bit                          step_expected;
+  longint unsigned             step_expected_cycle;
+  longint unsigned             pending_since;
+  int                          ready_in_reset;
+  int                          adj_stable;
+  int                          en_stable;
+  logic            [ADJ_W-1:0] adj_prev;
+  logic                        en_prev;
+  servo_cfg_t                  cfg_seen;
+  logic            [     31:0] limit_seen;
+  logic            [ADJ_W-1:0] freq_at_hold;
+  bit                          in_holdover;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("%0t ERROR: %s", $realtime, msg);
+  endfunction
+
+  function automatic real ppm_of(logic [ADJ_W-1:0] value);
+    return real'($signed(value)) / real'(nominal) * 1e6;
+  endfunction
+
+  function automatic void tell_config();
+    void'(mtsu_servo_model_config(
+        int'(cfg.en),
+        int'(cfg.src),
+        longint'(cfg.kp),
+        longint'(cfg.ki),
+        longint'(cfg.slope_gain),
+        longint'(cfg.step_thresh),
+        int'(cfg.step_count),
+        longint'(cfg.outlier_thresh),
+        int'(cfg.outlier_count),
+        longint'(cfg.interval),
+        longint'(cfg.holdover),
+        longint'(rate_limit),
+        tb_now()
+    ));
+  endfunction
+
+  function automatic void check_update();
+    int  bad;
+    real adj_model;
+
+    bad = mtsu_servo_model_check(
+        int'(evt.kind),
+        longint'($signed(
+            stat.freq
+        )),
+        longint'($signed(
+            stat.adj
+        )),
+        longint'($signed(
+            stat.offset
+        )),
+        int'(evt.hold_leave)
+    );
+    if (bad != 0) begin
+      fail($sformatf(
+           {
+             "update %0d: bad %h, kind %0d model %0d, F %0d model %.0f, ",
+             "adj %0d model %.0f, offset %h, hold_leave %0d"
+           },
+           kinds[0] + kinds[1] + kinds[2] + kinds[3],
+           bad,
+           evt.kind,
+           mtsu_servo_model_kind(),
+           $signed(
+               stat.freq
+           ),
+           mtsu_servo_model_freq(),
+           $signed(
+               stat.adj
+           ),
+           mtsu_servo_model_adj(),
+           stat.offset,
+           evt.hold_leave
+           ));
+      return;
+    end
+    kinds[evt.kind]++;
+    adj_model = mtsu_servo_model_adj();
+    if (adj_model == real'(rate_limit) || adj_model == -real'(rate_limit)) begin
+      clamps++;
+    end
+    if (evt.hold_leave) begin
+      hold_leaves++;
+    end
+
+    // run counts and state after the decision
+    if (evt.kind == UPD_STEP_COUNT && (int'(stat.step_run) != mtsu_servo_model_step_run() ||
+                                       stat.state != SRV_STEP_RUN)) begin
+      fail($sformatf(
+           "step count update: run %0d state %0d, model run %0d",
+           stat.step_run,
+           stat.state,
+           mtsu_servo_model_step_run()
+           ));
+    end
+    if (evt.kind == UPD_REJECT && int'(stat.outlier_run) != mtsu_servo_model_outlier_run()) begin
+      fail($sformatf(
+           "rejected sample: outlier run %0d, model %0d",
+           stat.outlier_run,
+           mtsu_servo_model_outlier_run()
+           ));
+    end
+    if ((evt.kind == UPD_PI || evt.kind == UPD_REJECT) && stat.state != SRV_TRACK) begin
+      fail($sformatf("state %0d after a PI update or rejection", stat.state));
+    end
+    if (evt.kind == UPD_STEP) begin
+      step_expected = 1'b1;
+      step_expected_cycle = cycle;
+    end
+  endfunction
+
+  function automatic void check_step();
+    longint amount = longint'(step.sec) * 64'd1_000_000_000 + longint'(step.ns);
+    longint signed_amount = step.neg ? -amount : amount;
+
+    steps_checked++;
+    if (mtsu_servo_model_check_step(
+            int'(step.neg), longint'(step.sec), longint'(step.ns)
+        ) != 0) begin
+      fail($sformatf("step %0d ns, model %0d ns", signed_amount, mtsu_servo_model_step_ns()));
+    end else if (signed_amount != mtsu_servo_model_step_ns()) begin
+      // Rounding is exact in the loop description, tighter than the model bound.
+      fail($sformatf(
+           "step %0d ns is not the model's %0d ns rounded with ties away from zero",
+           signed_amount,
+           mtsu_servo_model_step_ns()
+           ));
+    end
+    if (step.ns >= NS_PER_SEC || step.sec > 2) begin
+      fail($sformatf("step fields out of range: %0d s %0d ns", step.sec, step.ns));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      model_hold_pending = 1'b0;
+      rtl_hold_pending   = 1'b0;
+      step_expected      = 1'b0;
+      in_holdover        = 1'b0;
+      if (pps_smp_ready === 1'b1 || mbx_smp_ready === 1'b1) begin
+        ready_in_reset++;
+        if (ready_in_reset == 1) begin
+          fail("sample ready high in reset");
+        end
+      end
+    end else begin
+      // settings as the servo sees them
+      if (cfg !== cfg_seen || rate_limit !== limit_seen) begin
+        tell_config();
+        cfg_seen   = cfg;
+        limit_seen = rate_limit;
+      end
+
+      // holdover, compared within a few cycles
+      if (mtsu_servo_model_poll(tb_now()) != 0) begin
+        model_hold_pending = 1'b1;
+        model_hold_cycle   = cycle;
+      end
+      if (evt.hold_enter) begin
+        hold_enters++;
+        rtl_hold_pending = 1'b1;
+        rtl_hold_cycle = cycle;
+        freq_at_hold = stat.freq;
+        in_holdover = 1'b1;
+      end
+      if (evt.hold_leave || !cfg.en) begin
+        in_holdover = 1'b0;
+      end
+      if (model_hold_pending && rtl_hold_pending) begin
+        model_hold_pending = 1'b0;
+        rtl_hold_pending   = 1'b0;
+      end else if (model_hold_pending && cycle > model_hold_cycle + HOLD_SLACK) begin
+        fail("holdover due in the model, not entered");
+        model_hold_pending = 1'b0;
+      end else if (rtl_hold_pending && cycle > rtl_hold_cycle + HOLD_SLACK) begin
+        fail("holdover entered, not due in the model");
+        rtl_hold_pending = 1'b0;
+      end
+
+      // samples taken
+      if (pps_smp_valid && pps_smp_ready) begin
+        void'(mtsu_servo_model_sample(0, longint'(pps_smp.offset), longint'(pps_smp.tb), tb_now()));
+      end
+      if (mbx_smp_valid && mbx_smp_ready) begin
+        void'(mtsu_servo_model_sample(1, longint'(mbx_smp.offset), longint'(mbx_smp.tb), tb_now()));
+      end
+      if (sw_step) begin
+        mtsu_servo_model_sw_step(tb_now());
+      end
+
+      // updates
+      if (evt.update) begin
+        check_update();
+      end
+      if (mtsu_servo_model_pending() == 0) begin
+        pending_since = cycle;
+      end else if (cycle > pending_since + UPDATE_WAIT) begin
+        fail("used sample with no update");
+        void'(mtsu_servo_model_check(-1, 0, 0, 0, 0));
+        pending_since = cycle;
+      end
+
+      // step request
+      if (step_req && step_expected) begin
+        check_step();
+        step_expected = 1'b0;
+      end else if (step_expected && cycle > step_expected_cycle + 16) begin
+        fail("step decided with no step request");
+        step_expected = 1'b0;
+      end
+      if (step_req && !stat.step_wait) begin
+        fail("step requested with STEP_WAIT clear");
+      end
+
+      // rate, and the adjustment while a step waits
+      adj_stable = (stat.adj == adj_prev) ? adj_stable + 1 : 0;
+      en_stable = (cfg.en == en_prev) ? en_stable + 1 : 0;
+      adj_prev = stat.adj;
+      en_prev = cfg.en;
+      if (cfg.en && adj_stable > 4 && en_stable > 4 && rate != nominal + RATE_W'($signed(
+              stat.adj
+          ))) begin
+        fail($sformatf("rate %h is not nominal plus adjustment %0d", rate, $signed(stat.adj)));
+        adj_stable = 0;
+      end
+      if (step_req && !step_ack && stat.adj != stat.freq) begin
+        fail("adjustment differs from F while a step waits");
+      end
+      if (in_holdover && cycle > rtl_hold_cycle + 2 &&
+          (stat.adj != stat.freq || stat.freq != freq_at_hold || stat.state != SRV_HOLDOVER)) begin
+        fail($sformatf(
+             "holdover: state %0d, F %0d moved from %0d or adjustment %0d differs",
+             stat.state,
+             $signed(
+                 stat.freq
+             ),
+             $signed(
+                 freq_at_hold
+             ),
+             $signed(
+                 stat.adj
+             )
+             ));
+        in_holdover = 1'b0;
+      end
+    end
+  end
+
+  // step held constant until acknowledged or cancelled
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_req && !step_ack && !sw_step |=> step_req && $stable(
+      step
+  ))
+  else fail("step request dropped or changed before its acknowledge");
+
+  // a software step drops the request
+  assert property (@(posedge clk) disable iff (!rst_n) sw_step |-> ##[1:2] !step_req)
+  else fail("software step did not cancel the servo step");
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  int     seed;
+  int     ack_delay_max;
+  bit     ack_hold;
+  real    plant_x;
+  real    plant_ppm;
+  longint plant_tb;
+  longint last_tb       [2];
+  int     no_ready;
+
+  // register block side of the step handshake, with the BUSY delay
+  initial begin
+    step_ack = 1'b0;
+    forever begin
+      @(negedge clk);
+      step_ack = 1'b0;
+      if (rst_n && step_req === 1'b1 && !ack_hold) begin
+        int delay;
+        longint amount;
+
+        delay = (ack_delay_max > 0) ? $urandom_range(ack_delay_max, 0) : 0;
+        repeat (delay) @(negedge clk);
+        if (rst_n && step_req === 1'b1 && !ack_hold && !sw_step) begin
+          amount = longint'(step.sec) * 64'd1_000_000_000 + longint'(step.ns);
+          plant_x += step.neg ? -real'(amount) : real'(amount);
+          step_ack = 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic run_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // time base moved on to raw value target, jumping over long gaps
+  task automatic advance_to(input longint target);
+    longint gap = target - tb_now();
+    longint per_cycle = longint'(nominal >> 24);
+
+    if (gap > 400 * per_cycle) begin
+      tb_jump = tb_jump + (ACC_W'(gap - 200 * per_cycle) << 24);
+      run_cycles(2);
+    end
+    while (tb_now() < target) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_idle();
+    int n = 0;
+
+    run_cycles(4);
+    while ((mtsu_servo_model_pending() != 0 || step_req === 1'b1) && n < 2 * UPDATE_WAIT) begin
+      @(negedge clk);
+      n++;
+    end
+    run_cycles(2);
+  endtask
+
+  // A sample of source src, spacing (raw time base) after the previous one
+  // of that source, carrying raw offset.
+  task automatic send_raw(input int src, input longint offset, input longint spacing);
+    longint target = last_tb[src] + spacing;
+    int n = 0;
+
+    advance_to(target);
+    if (src == 0) begin
+      pps_smp_valid = 1'b1;
+      pps_smp.offset = SOFS_W'(offset);
+      pps_smp.tb = TB_W'(target);
+    end else begin
+      mbx_smp_valid = 1'b1;
+      mbx_smp.offset = SOFS_W'(offset);
+      mbx_smp.tb = TB_W'(target);
+    end
+    last_tb[src] = target;
+    forever begin
+      @(posedge clk);
+      if ((src == 0 ? pps_smp_ready : mbx_smp_ready) === 1'b1 || n > 1000) begin
+        break;
+      end
+      n++;
+    end
+    @(negedge clk);
+    if (n > 1000) begin
+      no_ready++;
+      if (no_ready < 4) begin
+        fail($sformatf("sample of source %0d not taken within 1000 cycles", src));
+      end
+    end
+    pps_smp_valid = 1'b0;
+    mbx_smp_valid = 1'b0;
+    wait_idle();
+  endtask
+
+  // plant sample: offset of the simulated clock plus reference noise
+  task automatic send_plant(input int src, input real spacing_ns);
+    longint target = last_tb[src] + longint'(spacing_ns * 65536.0);
+    real    dt = real'(target - plant_tb) / 65536.0;
+    real    adj = real'($signed(stat.adj));
+    real    value;
+
+    plant_x += (plant_ppm * 1e-6 + adj / real'(nominal)) * dt;
+    plant_tb = target;
+    value = plant_x + mtsu_servo_model_ref_noise();
+    send_raw(src, longint'(value * 65536.0), longint'(spacing_ns * 65536.0));
+  endtask
+
+  task automatic send_ns(input int src, input real offset_ns, input real spacing_ns);
+    send_raw(src, longint'(offset_ns * 65536.0), longint'(spacing_ns * 65536.0));
+  endtask
+
+  // gains for an interval of interval_ns: kp, ki per update, N samples
+  task automatic configure_loop(input int src, input real interval_ns, input real kp, input real ki,
+                                input int n, input int m, input int step_ns, input int outlier_ns,
+                                input longint holdover_ns);
+    real cycles = interval_ns / PERIOD_NS;
+
+    cfg.src = src;
+    cfg.kp = 32'(longint'(kp * TWO_40 / cycles));
+    cfg.ki = 32'(longint'(ki * TWO_40 / cycles));
+    cfg.slope_gain = 32'(longint'(TWO_40 / (real'(n - 1) * cycles)));
+    cfg.step_thresh = 32'(step_ns);
+    cfg.step_count = RUN_W'(n);
+    cfg.outlier_thresh = 32'(outlier_ns);
+    cfg.outlier_count = RUN_W'(m);
+    cfg.interval = 32'(longint'(interval_ns));
+    cfg.holdover = 32'(holdover_ns);
+    run_cycles(4);
+  endtask
+
+  task automatic enable(input bit on);
+    cfg.en = on;
+    run_cycles(4);
+    if (on) begin
+      plant_tb   = tb_now();
+      last_tb[0] = tb_now();
+      last_tb[1] = tb_now();
+    end
+  endtask
+
+  // The register block returns to its reset values with the core reset.
+  task automatic core_reset();
+    #0.3;
+    rst_n = 1'b0;
+    mtsu_servo_model_reset();
+    cfg = SERVO_CFG_DEFAULT;
+    cfg_seen = '0;
+    run_cycles(7);
+    rst_n = 1'b1;
+    run_cycles(5);
+    if (step_req !== 1'b0 || stat.freq !== '0 || stat.adj !== '0 || stat.state !== SRV_OFF) begin
+      fail($sformatf(
+           "after reset: step_req %b F %h adj %h state %0d",
+           step_req,
+           stat.freq,
+           stat.adj,
+           stat.state
+           ));
+    end
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  // closed loop from a large offset at the shortest interval
+  task automatic scenario_min_interval();
+    $display("%0t minimum interval, N 3, closed loop from 20 us and 50 ppm", $realtime);
+    configure_loop(1, 10_000.0, 0.5, 0.1, 3, 3, 1000, 0, 100_000);
+    plant_x   = 20_000.0;
+    plant_ppm = 50.0;
+    enable(1'b1);
+    for (int i = 0; i < 40; i++) begin
+      send_plant(1, 10_000.0);
+    end
+    $display("%0t offset %.3f ns, F %.3f ppm", $realtime, plant_x, ppm_of(stat.freq));
+    enable(1'b0);
+  endtask
+
+  // outliers, gating and clamps at a middle interval
+  task automatic scenario_middle_interval(input int m);
+    real interval_ns = 1_000_000.0;
+
+    $display("%0t middle interval, N 2, M %0d, outliers and gating", $realtime, m);
+    configure_loop(0, interval_ns, 0.7, 0.3, 2, m, 1000, 50, 4_000_000);
+    plant_x = -3_000.0;
+    plant_ppm = -20.0;
+    ack_delay_max = 40;
+    enable(1'b1);
+    for (int i = 0; i < 10; i++) begin
+      send_plant(0, interval_ns);
+    end
+
+    // single outliers between good samples
+    for (int i = 0; i < 6; i++) begin
+      send_ns(0, (i % 2 == 0) ? 400.0 : -300.0, interval_ns);
+      send_plant(0, interval_ns);
+    end
+
+    // a run of agreeing outliers is accepted at its M-th sample
+    for (int i = 0; i < m; i++) begin
+      send_ns(0, 200.0 + real'(i), interval_ns);
+    end
+    for (int i = 0; i < 4; i++) begin
+      send_plant(0, interval_ns);
+    end
+
+    // disagreeing outliers restart the run
+    for (int i = 0; i < m + 1; i++) begin
+      send_ns(0, (i % 2 == 0) ? 300.0 : -300.0, interval_ns);
+    end
+    for (int i = 0; i < 4; i++) begin
+      send_plant(0, interval_ns);
+    end
+
+    // samples early in the interval are discarded, three quarters is enough
+    send_plant(0, 0.5 * interval_ns);
+    send_plant(0, 0.2499 * interval_ns);
+    send_plant(0, 0.0001 * interval_ns);
+    send_raw(0, 100 * 65536, longint'(0.75 * interval_ns) * 65536 - 1);
+    send_raw(0, 100 * 65536, 1);
+    send_plant(0, interval_ns);
+
+    // the other source is taken and discarded
+    send_ns(1, 5000.0, interval_ns);
+    send_plant(0, interval_ns);
+
+    // large offsets under the threshold drive both terms into the clamp
+    configure_loop(0, interval_ns, 0.7, 0.3, 2, m, 100_000, 0, 4_000_000);
+    for (int i = 0; i < 6; i++) begin
+      send_ns(0, 80_000.0, interval_ns);
+    end
+    for (int i = 0; i < 6; i++) begin
+      send_ns(0, -80_000.0, interval_ns);
+    end
+    configure_loop(0, interval_ns, 0.7, 0.3, 2, m, 1000, 50, 4_000_000);
+    for (int i = 0; i < 20; i++) begin
+      send_plant(0, interval_ns);
+    end
+    ack_delay_max = 0;
+    enable(1'b0);
+  endtask
+
+  // longest interval, N and M of 15, a small rate limit
+  task automatic scenario_max_interval();
+    real interval_ns = 4_000_000_000.0;
+
+    $display("%0t maximum interval, N 15, M 15, rate limit clamps", $realtime);
+    rate_limit = 32'd2_000_000;
+    configure_loop(0, interval_ns, 0.5, 0.2, 15, 15, 1000, 100, 64'hFFFF_FFFF);
+    plant_x   = 600_000.0;
+    plant_ppm = 0.3;
+    enable(1'b1);
+    for (int i = 0; i < 30; i++) begin
+      send_plant(0, interval_ns);
+    end
+
+    // 14 agreeing outliers and the 15th accepted
+    for (int i = 0; i < 15; i++) begin
+      send_ns(0, 500.0, interval_ns);
+    end
+    for (int i = 0; i < 5; i++) begin
+      send_plant(0, interval_ns);
+    end
+    enable(1'b0);
+    rate_limit = TOD_CFG_DEFAULT.rate_limit;
+  endtask
+
+  // step amounts rounded to whole ns, ties away from zero
+  task automatic scenario_rounding();
+    real offsets[$] = '{
+        1500.5,
+        -1500.5,
+        2000.49998,
+        -2000.49998,
+        1_999_999_999.5,
+        -1_234_567_890.5,
+        1000.00002,
+        -1000.00002
+    };
+
+    $display("%0t step rounding", $realtime);
+    configure_loop(1, 100_000.0, 0.5, 0.1, 2, 3, 1000, 0, 1_000_000);
+    enable(1'b1);
+    foreach (offsets[i]) begin
+      send_ns(1, offsets[i], 100_000.0);
+      send_ns(1, offsets[i], 100_000.0);
+      send_ns(1, 0.0, 100_000.0);
+    end
+    enable(1'b0);
+  endtask
+
+  // holdover entry and exit, a source change inside it and outside it
+  task automatic scenario_holdover();
+    real interval_ns = 100_000.0;
+
+    $display("%0t holdover", $realtime);
+    configure_loop(0, interval_ns, 0.5, 0.2, 3, 3, 1000, 0, 350_000);
+    plant_x   = 300.0;
+    plant_ppm = 10.0;
+    enable(1'b1);
+    for (int i = 0; i < 12; i++) begin
+      send_plant(0, interval_ns);
+    end
+
+    // reference lost, then back
+    advance_to(tb_now() + 64'd400_000 * 65536);
+    if (stat.state != SRV_HOLDOVER) begin
+      fail("holdover not entered");
+    end
+    send_plant(0, 600_000.0);
+    for (int i = 0; i < 4; i++) begin
+      send_plant(0, interval_ns);
+    end
+
+    // lost again, the mailbox takes over in holdover
+    advance_to(tb_now() + 64'd400_000 * 65536);
+    cfg.src = 1'b1;
+    run_cycles(4);
+    send_plant(0, 900_000.0);
+    if (stat.state != SRV_HOLDOVER) begin
+      fail("a sample of the old source left holdover");
+    end
+    last_tb[1] = tb_now();
+    send_plant(1, 1000.0);
+    for (int i = 0; i < 6; i++) begin
+      send_plant(1, interval_ns);
+    end
+
+    // a change of source outside holdover restarts the timer
+    advance_to(tb_now() + 64'd250_000 * 65536);
+    cfg.src = 1'b0;
+    run_cycles(4);
+    last_tb[0] = tb_now();
+    advance_to(tb_now() + 64'd200_000 * 65536);
+    send_plant(0, 1000.0);
+    for (int i = 0; i < 4; i++) begin
+      send_plant(0, interval_ns);
+    end
+    enable(1'b0);
+  endtask
+
+  // software steps restart the loop and cancel a waiting servo step
+  task automatic scenario_software_step();
+    real interval_ns = 200_000.0;
+
+    $display("%0t software step", $realtime);
+    configure_loop(1, interval_ns, 0.5, 0.2, 3, 2, 1000, 100, 4_000_000);
+    plant_x   = 50.0;
+    plant_ppm = 5.0;
+    enable(1'b1);
+    for (int i = 0; i < 6; i++) begin
+      send_plant(1, interval_ns);
+    end
+
+    // within a step run, then a sample early in the interval is used
+    send_ns(1, 9000.0, interval_ns);
+    sw_step = 1'b1;
+    @(negedge clk);
+    sw_step = 1'b0;
+    run_cycles(4);
+    send_ns(1, 40.0, 0.1 * interval_ns);
+    send_ns(1, 45.0, interval_ns);
+
+    // a servo step waiting for the register block is cancelled
+    ack_hold = 1'b1;
+    send_ns(1, 7000.0, interval_ns);
+    send_ns(1, 7001.0, interval_ns);
+    send_raw(1, 7002 * 65536, longint'(interval_ns) * 65536);
+    run_cycles(20);
+    if (step_req !== 1'b1) begin
+      fail("no servo step waiting");
+    end
+    sw_step = 1'b1;
+    @(negedge clk);
+    sw_step  = 1'b0;
+    ack_hold = 1'b0;
+    run_cycles(4);
+    if (step_req !== 1'b0) begin
+      fail("servo step still requested after a software step");
+    end
+    send_ns(1, 700.0, 0.1 * interval_ns);
+    for (int i = 0; i < 4; i++) begin
+      send_ns(1, 700.0 - 150.0 * i, interval_ns);
+    end
+    enable(1'b0);
+  endtask
+
+  // random offsets at random spacing, with occasional steps and outliers
+  task automatic scenario_random(input int count);
+    real interval_ns = 50_000.0;
+
+    $display("%0t random samples", $realtime);
+    configure_loop(0, interval_ns, 0.6, 0.15, 4, 3, 2000, 30, 200_000);
+    plant_x = 100.0;
+    plant_ppm = -35.0;
+    ack_delay_max = 35;
+    enable(1'b1);
+    for (int i = 0; i < count; i++) begin
+      int  pick = $urandom_range(99, 0);
+      real spacing = interval_ns * (0.6 + 0.6 * real'($urandom_range(1000, 0)) / 1000.0);
+
+      if (pick < 10) begin
+        send_ns(1, real'($urandom_range(600, 0)) - 300.0, spacing);
+      end else if (pick >= 90) begin
+        send_ns(0, real'($urandom_range(6000, 0)) - 3000.0, spacing);
+      end else begin
+        send_plant(0, spacing);
+      end
+      if (i == count / 2) begin
+        core_reset();
+        rate_limit = TOD_CFG_DEFAULT.rate_limit;
+        configure_loop(0, interval_ns, 0.6, 0.15, 4, 3, 2000, 30, 200_000);
+        enable(1'b1);
+      end
+    end
+    ack_delay_max = 0;
+    enable(1'b0);
+  endtask
+
+  // reset while a step waits and samples are offered
+  task automatic scenario_reset_mid_loop();
+    $display("%0t core reset mid-loop", $realtime);
+    configure_loop(1, 20_000.0, 0.5, 0.2, 2, 3, 1000, 0, 1_000_000);
+    enable(1'b1);
+    send_ns(1, 3000.0, 20_000.0);
+    ack_hold = 1'b1;
+    send_ns(1, 3010.0, 20_000.0);
+    pps_smp_valid = 1'b1;
+    mbx_smp_valid = 1'b1;
+    run_cycles(3);
+    pps_smp_valid = 1'b0;
+    mbx_smp_valid = 1'b0;
+    core_reset();
+    ack_hold = 1'b0;
+    configure_loop(1, 20_000.0, 0.5, 0.2, 2, 3, 1000, 0, 1_000_000);
+    enable(1'b1);
+    for (int i = 0; i < 8; i++) begin
+      send_ns(1, 20.0 - 2.0 * i, 20_000.0);
+    end
+    enable(1'b0);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    tb_jump = '0;
+    rst_n = 1'b0;
+    cfg = SERVO_CFG_DEFAULT;
+    cfg_seen = '0;
+    nominal = RATE_NOMINAL;
+    rate_limit = TOD_CFG_DEFAULT.rate_limit;
+    pps_smp_valid = 1'b0;
+    mbx_smp_valid = 1'b0;
+    pps_smp = '0;
+    mbx_smp = '0;
+    sw_step = 1'b0;
+    ack_hold = 1'b0;
+    ack_delay_max = 0;
+    ready_in_reset = 0;
+    last_tb = '{0, 0};
+    mtsu_servo_model_reset();
+    mtsu_servo_model_ref_set(0.0, 0.0, 0.0, 2.0, seed);
+    run_cycles(5);
+    rst_n = 1'b1;
+    run_cycles(5);
+
+    scenario_min_interval();
+    scenario_middle_interval(2);
+    scenario_middle_interval(15);
+    scenario_max_interval();
+    scenario_rounding();
+    scenario_holdover();
+    scenario_software_step();
+    scenario_reset_mid_loop();
+    scenario_random(150);
+
+    $display("updates: %0d step count, %0d step, %0d rejected, %0d PI", kinds[UPD_STEP_COUNT],
+             kinds[UPD_STEP], kinds[UPD_REJECT], kinds[UPD_PI]);
+    $display("clamped updates %0d, holdover entries %0d, exits %0d, steps checked %0d", clamps,
+             hold_enters, hold_leaves, steps_checked);
+    if (kinds[UPD_STEP] == 0 || kinds[UPD_REJECT] == 0 || kinds[UPD_PI] < 100 ||
+        kinds[UPD_STEP_COUNT] == 0 || clamps == 0 || hold_enters == 0 || hold_leaves == 0) begin
+      fail("a decision kind, clamp or holdover was never seen");
+    end
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "servo unit test failed");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    wait (cycle >= WATCHDOG);
+    $fatal(1, "ERROR: watchdog after %0d cycles", WATCHDOG);
+  end
+
+endmodule
