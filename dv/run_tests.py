@@ -75,11 +75,7 @@ def top_tests(path, flists, model):
             "seed": seed,
             "plusargs": ["+TEST=" + name, "+SEED=" + seed] + row[4:],
             "key": "tb_top_p%s_d%s" % (ports, depth),
-            # The synchronized core reset reaches the units only at the first
-            # clock edge when its synchronizer starts at the reset value, so
-            # top-level runs start from zero here and from X in the
-            # four-state simulator.
-            "init": "0",
+            "init": "2",
         })
     return tests
 
@@ -167,21 +163,26 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--build-dir", default="",
                         help="build folder, build/tests unless given")
+    parser.add_argument("--sims", default="both",
+                        choices=["both", "verilator", "simulator"],
+                        help="simulators to run, both unless given")
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator only, with line, branch and user "
-                             "coverage written under build/coverage")
+                             "coverage, in build/coverage unless a build "
+                             "folder is given")
     args = parser.parse_args()
 
     if args.build_dir:
         BUILD = os.path.abspath(args.build_dir)
-    if args.coverage:
+    elif args.coverage:
         BUILD = os.path.join(ROOT, "build", "coverage")
+    if args.coverage:
         data = os.path.join(BUILD, "data")
         if os.path.isdir(data):
             for name in os.listdir(data):
                 os.remove(os.path.join(data, name))
         os.makedirs(data, exist_ok=True)
-    elif not args.sim_cmd:
+    elif not args.sim_cmd and args.sims != "verilator":
         print("no simulator command given (SIM_CMD)")
         print("0 passed, 1 failed")
         return 1
@@ -200,6 +201,8 @@ def main():
     builds = {}
     for test in tests:
         builds.setdefault(test["key"], test)
+    if args.sims == "simulator":
+        builds = {}
     per_build = max(1, args.jobs // max(1, len(builds)))
     if args.coverage:
         # Coverage builds are few and slow to compile, so each gets every job.
@@ -214,9 +217,9 @@ def main():
     jobs = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for test in tests:
-            rc, binary, blog = built[test["key"]]
             vlog = os.path.join(BUILD, "log", test["name"] + ".vl.log")
             slog = os.path.join(BUILD, "log", test["name"] + ".sim.log")
+            rc, binary, blog = built.get(test["key"], ("skipped", "", ""))
             if rc == 0:
                 vcmd = [binary, "+verilator+seed+" + test["seed"],
                         "+verilator+rand+reset+" + test["init"]] + test["plusargs"]
@@ -225,9 +228,9 @@ def main():
                         BUILD, "data", test["name"] + ".dat"))
                 jobs.append((test, "verilator", vlog,
                              pool.submit(run, vcmd, vlog, args.timeout)))
-            else:
+            elif rc != "skipped":
                 jobs.append((test, "verilator", blog, None))
-            if args.coverage:
+            if args.coverage or args.sims == "verilator":
                 continue
             scmd, work = sim_command(test, args.sim_cmd)
             jobs.append((test, "simulator", slog,

@@ -27,6 +27,7 @@ extern "C" {
 #define MAX_OFFSETS   64
 #define EPOCHS        65536
 #define FRAC_PER_NS   65536.0
+#define TWO_PI        6.283185307179586
 
 #define HDR_DATA      2u
 #define HDR_CTRL      1u
@@ -75,6 +76,10 @@ typedef struct {
   double    ppm;
   double    period;
   double    phase[MTSU_MODEL_PHYS];
+  double    wander_ns;
+  double    wander_cycles;
+  double    jitter_ns;
+  uint64_t  jitter_key;
   int       skew[MTSU_MODEL_PCS];
   int       pcs_phys[MTSU_MODEL_PCS];
   int       pcs_slot[MTSU_MODEL_PCS];
@@ -141,6 +146,11 @@ static int     model_interval = 16384;
 static int     marker_table[MTSU_MODEL_PCS];
 static port_t *ports[MTSU_MODEL_PORTS];
 
+/* clock noise of every lane, kept across mtsu_model_init */
+static double  noise_jitter_ps;
+static double  noise_wander_ppm;
+static double  noise_wander_us = 100.0;
+
 static tod_anchor_t anchor;
 static int     anchor_epoch;
 static double  tod_ratio = 1.0;
@@ -194,6 +204,96 @@ static double rng_unit(uint64_t *state)
 }
 
 /* ==========================================================================
+ * Lane clock edges
+ * ========================================================================== */
+
+/* The wander lowers the size of the port's offset by up to noise_wander_ppm
+ * along a raised cosine in lane cycles, so the frequency never leaves the
+ * range between the set offset and zero. The edge time carries its integral
+ * in closed form. */
+static void clock_noise(port_t *p)
+{
+  double nominal = 1000.0 / MTSU_MODEL_LANE_MHZ;
+  double sign = p->ppm < 0.0 ? -1.0 : 1.0;
+
+  p->jitter_ns = noise_jitter_ps * 1e-3;
+  p->wander_cycles = noise_wander_us * 1e3 / nominal;
+  p->wander_ns = sign * nominal * noise_wander_ppm * 1e-6 / 2.0;
+}
+
+static double wander_time(const port_t *p, double c)
+{
+  double w = TWO_PI / p->wander_cycles;
+
+  if (p->wander_ns == 0.0) {
+    return 0.0;
+  }
+  return p->wander_ns * (c - sin(w * c) / w);
+}
+
+/* Gaussian edge jitter drawn from a hash of the edge, so any edge can be
+ * recomputed in any order. */
+static double jitter_time(const port_t *p, int phys, long long c)
+{
+  uint64_t x = p->jitter_key ^ ((uint64_t)phys << 58) ^ (uint64_t)c;
+  double u1;
+  double u2;
+
+  if (p->jitter_ns == 0.0) {
+    return 0.0;
+  }
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ULL;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBULL;
+  x ^= x >> 31;
+  u1 = ((double)(x >> 11) + 0.5) / 9007199254740992.0;
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ULL;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBULL;
+  x ^= x >> 31;
+  u2 = (double)(x >> 11) / 9007199254740992.0;
+  return p->jitter_ns * sqrt(-2.0 * log(u1)) * cos(TWO_PI * u2);
+}
+
+static double edge_smooth(const port_t *p, int phys, double c)
+{
+  return p->phase[phys] + c * p->period + wander_time(p, c);
+}
+
+static double edge_time(const port_t *p, int phys, long long c)
+{
+  return edge_smooth(p, phys, (double)c) + jitter_time(p, phys, c);
+}
+
+/* Bit n of a physical lane crosses the PMA j unit intervals after the edge
+ * of its word, the unit interval being the local period over 64. */
+static double bit_time(const port_t *p, int phys, long long n)
+{
+  long long c = n / 64;
+  int j = (int)(n % 64);
+  double ui = (edge_smooth(p, phys, (double)(c + 1)) - edge_smooth(p, phys, (double)c)) / 64.0;
+
+  return edge_time(p, phys, c) + j * ui;
+}
+
+void mtsu_model_set_clock_noise(double jitter_ps, double wander_ppm, double wander_us)
+{
+  int i;
+
+  noise_jitter_ps = jitter_ps;
+  noise_wander_ppm = wander_ppm;
+  noise_wander_us = wander_us > 0.0 ? wander_us : 100.0;
+  for (i = 0; i < MTSU_MODEL_PORTS; i++) {
+    if (ports[i] != NULL) {
+      clock_noise(ports[i]);
+    }
+  }
+}
+
+double mtsu_model_lane_edge(int port, int phys, long long c)
+{
+  return edge_time(port_of(port, __func__), phys, c);
+}
+
+/* ==========================================================================
  * Setup
  * ========================================================================== */
 
@@ -213,6 +313,8 @@ static void geometry_default(port_t *p)
   for (l = 0; l < MTSU_MODEL_PHYS; l++) {
     p->phase[l] = 1.0 + rng_unit(&p->rng) * p->period;
   }
+  p->jitter_key = p->rng ^ 0xD1B54A32D192ED03ULL;
+  clock_noise(p);
 }
 
 void mtsu_model_init(int nports, int seed)
@@ -298,6 +400,7 @@ void mtsu_model_set_ppm(int port, double ppm)
   for (l = 0; l < MTSU_MODEL_PHYS; l++) {
     p->phase[l] = 1.0 + (p->phase[l] - 1.0) * p->period / old;
   }
+  clock_noise(p);
 }
 
 void mtsu_model_set_skew(int port, int pcs_lane, int bits)
@@ -367,10 +470,9 @@ double mtsu_model_lane_phase(int port, int phys)
 
 static double block_time(const port_t *p, int k, long long round)
 {
-  double ui = p->period / 64.0;
-  double n = 5.0 * ((double)round * BLOCK_BITS + p->skew[k]) + p->pcs_slot[k];
+  long long n = 5LL * (round * BLOCK_BITS + p->skew[k]) + p->pcs_slot[k];
 
-  return p->phase[p->pcs_phys[k]] + n * ui;
+  return bit_time(p, p->pcs_phys[k], n);
 }
 
 static double round_time(const port_t *p, long long round)
@@ -980,7 +1082,7 @@ double mtsu_model_lane_time(int port, int phys)
 {
   const port_t *p = port_of(port, __func__);
 
-  return p->phase[phys] + (double)p->word[phys] * p->period;
+  return edge_time(p, phys, p->word[phys]);
 }
 
 /* ==========================================================================
@@ -1131,69 +1233,6 @@ int mtsu_model_pps_code(double t_ns, int epoch, int period, int step)
   }
   code = floor(rest * FRAC_PER_NS / (double)step);
   return code > 255.0 ? 255 : (int)code;
-}
-
-/* ==========================================================================
- * Servo
- * ========================================================================== */
-
-static mtsu_servo_cfg_t servo_cfg;
-static double servo_integral;
-static double servo_rate;
-static int    servo_over;
-static double servo_first;
-
-void mtsu_servo_init(const mtsu_servo_cfg_t *cfg)
-{
-  servo_cfg = *cfg;
-  servo_integral = 0.0;
-  servo_rate = 0.0;
-  servo_over = 0;
-  servo_first = 0.0;
-}
-
-mtsu_servo_out_t mtsu_servo_sample(double offset_ns, double interval_s)
-{
-  mtsu_servo_out_t out;
-  double limit = servo_cfg.rate_limit_ppb;
-
-  out.step_ns = 0.0;
-  out.rate_ppb = servo_rate;
-  out.rejected = 0;
-
-  /* step after N consecutive large offsets */
-  if (fabs(offset_ns) > servo_cfg.step_threshold_ns) {
-    if (servo_over == 0) {
-      servo_first = offset_ns;
-    }
-    servo_over++;
-    if (servo_over >= servo_cfg.step_count) {
-      double slope = (offset_ns - servo_first) / ((servo_over - 1) * interval_s);
-      servo_integral = -slope + servo_rate;
-      servo_rate = servo_integral;
-      out.step_ns = -offset_ns;
-      servo_over = 0;
-    }
-    out.rate_ppb = servo_rate;
-    return out;
-  }
-  servo_over = 0;
-
-  if (servo_cfg.outlier_ns > 0.0 && fabs(offset_ns) > servo_cfg.outlier_ns) {
-    out.rejected = 1;
-    return out;
-  }
-
-  /* PI update under the rate limit */
-  servo_integral -= servo_cfg.ki * offset_ns;
-  servo_rate = servo_integral - servo_cfg.kp * offset_ns;
-  if (servo_rate > limit) {
-    servo_rate = limit;
-  } else if (servo_rate < -limit) {
-    servo_rate = -limit;
-  }
-  out.rate_ppb = servo_rate;
-  return out;
 }
 
 #ifdef __cplusplus

@@ -56,6 +56,15 @@ void   mtsu_model_random_assign(int port);
 void   mtsu_model_set_phase(int port, int phys, double phase_ns);
 double mtsu_model_lane_period(int port);
 double mtsu_model_lane_phase(int port, int phys);
+
+/* Edge jitter in ps rms and frequency wander in ppm peak to peak over a
+ * period in us, for every lane of every port. The setting outlives
+ * mtsu_model_init. */
+void   mtsu_model_set_clock_noise(double jitter_ps, double wander_ppm, double wander_us);
+
+/* true time in ns of rising edge c of one physical lane */
+double mtsu_model_lane_edge(int port, int phys, long long c);
+
 double mtsu_model_skew_ns(int port);
 double mtsu_model_round_time(int port, long long round);
 double mtsu_model_next_marker_time(int port, int pcs_lane, double t_ns);
@@ -113,30 +122,6 @@ double mtsu_model_rate_ns(void);
 double mtsu_model_pps_rest(double t_ns, int epoch, int period, int offset);
 int    mtsu_model_pps_code(double t_ns, int epoch, int period, int step);
 double mtsu_model_tod_at(double t_ns, int epoch);
-
-/* ==========================================================================
- * Servo
- * ========================================================================== */
-
-/* Double-precision servo, stepped once per reference sample. The result
- * gives the step to apply (zero for none) and the rate adjustment in ppb. */
-typedef struct {
-  double step_threshold_ns;
-  int    step_count;
-  double outlier_ns;
-  double kp;
-  double ki;
-  double rate_limit_ppb;
-} mtsu_servo_cfg_t;
-
-typedef struct {
-  double step_ns;
-  double rate_ppb;
-  int    rejected;
-} mtsu_servo_out_t;
-
-void   mtsu_servo_init(const mtsu_servo_cfg_t *cfg);
-mtsu_servo_out_t mtsu_servo_sample(double offset_ns, double interval_s);
 
 #ifdef __cplusplus
 }

@@ -17,6 +17,9 @@ module mtsu_tb_pma
   output logic [LANES-1:0][SER_W-1:0] lane_data
 );
 
+  import "DPI-C" function real mtsu_model_lane_edge(input int port, input int phys,
+                                                    input longint c);
+
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     logic             clk_q;
     logic             valid_q;
@@ -26,12 +29,12 @@ module mtsu_tb_pma
     assign lane_valid[l] = valid_q;
     assign lane_data[l]  = data_q;
 
-    // Edges are placed from the lane's own phase and period at absolute
-    // times, so rounding to the time precision never accumulates.
+    // Rising edges are placed at the absolute times that the model gives,
+    // jitter and wander included, so rounding to the time precision never
+    // accumulates. Each falling edge lies midway between two rising edges.
     initial begin
-      real    period;
-      real    phase;
       real    t_rise;
+      real    t_last;
       real    t_fall;
       longint c;
       int     valid;
@@ -39,13 +42,30 @@ module mtsu_tb_pma
       clk_q   = 1'b0;
       valid_q = 1'b0;
       data_q  = '0;
+
+      // A two-state simulator clears a flop only on a falling reset edge,
+      // and a reset from a synchronizer that starts at zero never falls. A
+      // few edges inside the initial reset clear every lane flop by level.
+      repeat (4) begin
+        #1.25;
+        clk_q = 1'b1;
+        #1.25;
+        clk_q = 1'b0;
+      end
+
       wait (go);
-      period = mtsu_model_lane_period(PORT);
-      phase  = mtsu_model_lane_phase(PORT, l);
-      c      = 0;
+      c = 0;
+
+      // Edges that the model placed before go still take their words, so
+      // word c keeps the wire time of edge c and no delay is negative.
+      while (mtsu_model_lane_edge(PORT, l, c) <= $realtime) begin
+        void'(mtsu_model_lane_word(PORT, l, valid));
+        c++;
+      end
+      t_last = mtsu_model_lane_edge(PORT, l, c) - mtsu_model_lane_period(PORT);
       forever begin
-        t_rise = phase + real'(c) * period;
-        t_fall = t_rise - period / 2.0;
+        t_rise = mtsu_model_lane_edge(PORT, l, c);
+        t_fall = (t_last + t_rise) / 2.0;
         if (t_fall > $realtime) begin
           #(t_fall - $realtime);
         end
@@ -56,6 +76,7 @@ module mtsu_tb_pma
         if (!stop[l]) begin
           clk_q = 1'b1;
         end
+        t_last = t_rise;
         c++;
       end
     end

@@ -6,6 +6,10 @@
   // Helpers
   // ==========================================================================
 
+  import "DPI-C" function void mtsu_model_set_clock_noise(input real jitter_ps,
+                                                          input real wander_ppm,
+                                                          input real wander_us);
+
   task automatic wait_delivered(input int frames, input real timeout_ns);
     real t0 = $realtime;
 
@@ -56,6 +60,31 @@
       tb_error($sformatf("port %0d: no valid stamp after %.0f ns", port, from_ns));
     end else begin
       recovery_ns = scoreboards[port].first_valid_after_ns - from_ns;
+    end
+  endtask
+
+  // Waits for a port to read not aligned at or after from_ns and then
+  // aligned again.
+  task automatic wait_realigned(input int port, input real from_ns, input real timeout_ns,
+                                output real aligned_ns);
+    logic [31:0] data;
+    bit          lost = 1'b0;
+
+    aligned_ns = -1.0;
+    forever begin
+      reg_read(port_reg(port, P_STATUS), data);
+      if (!data[0]) begin
+        lost = 1'b1;
+      end else if (lost) begin
+        aligned_ns = $realtime;
+        break;
+      end
+      if ($realtime - from_ns > timeout_ns) begin
+        tb_error($sformatf("port %0d did not %s within %.0f ns", port,
+                           lost ? "realign" : "leave alignment", timeout_ns));
+        break;
+      end
+      #200.0;
     end
   endtask
 
@@ -138,9 +167,18 @@
   // ==========================================================================
 
   task automatic test_stamp_accuracy();
-    int target = 10000;
+    int  target = 10000;
+    real jitter_ps = 3.0;
+    real wander_ppm = 50.0;
+    real wander_us = 100.0;
 
     void'($value$plusargs("STAMPS=%d", target));
+    void'($value$plusargs("JITTER=%f", jitter_ps));
+    void'($value$plusargs("WANDER=%f", wander_ppm));
+    void'($value$plusargs("WANDER_US=%f", wander_us));
+    mtsu_model_set_clock_noise(jitter_ps, wander_ppm, wander_us);
+    $display("lane clocks: %.1f ps rms edge jitter, %.1f ppm wander toward zero over %.0f us",
+             jitter_ps, wander_ppm, wander_us);
     set_ready(READY_ALWAYS);
     bring_up();
     traffic_all(1, 64, 256, 1, 3);
@@ -216,7 +254,14 @@
     end
     // retrain with the skew beyond the limit, then back at the limit
     if (extra > 0) begin
-      int aligned;
+      int  aligned;
+      real t_return;
+      real t_aligned;
+      real recovery;
+      int  faults_return;
+      int  faults_aligned;
+      int  valid_aligned;
+
       mtsu_model_lane_loss(0, 1, 200);
       mtsu_model_set_skew(0, 5, (DESKEW + extra) * 66);
       loose_around(0, $realtime, $realtime + 1e9);
@@ -228,11 +273,53 @@
       if (value == 0) begin
         tb_error("no port fault at a skew beyond the deskew depth plus three blocks");
       end
+
+      // The lane returns within range, so the port must leave its fault,
+      // realign and stamp valid again within two marker intervals.
+      t_return = mtsu_model_lane_time(0, 1) +
+                 real'((200 * 66 * SLOTS + SER_W - 1) / SER_W) * mtsu_model_lane_period(0);
+      scoreboards[0].watch_from_ns = t_return;
+      scoreboards[0].first_valid_after_ns = -1.0;
       mtsu_model_lane_loss(0, 1, 200);
       mtsu_model_set_skew(0, 5, DESKEW * 66);
-      wait_aligned(0, 20.0 * interval_ns());
-      mtsu_model_loose_close(0, $realtime + 2.0 * interval_ns());
+      read_port(0, P_FAULT_CNT, faults_return);
+      wait_realigned(0, $realtime, 20.0 * interval_ns(), t_aligned);
+      read_port(0, P_FAULT_CNT, faults_aligned);
+      while (scoreboards[0].first_valid_after_ns < 0.0 &&
+             $realtime < t_return + 4.0 * interval_ns() + 20000.0) begin
+        #500.0;
+      end
+      recovery = scoreboards[0].first_valid_after_ns - t_return;
+      if (scoreboards[0].first_valid_after_ns < 0.0) begin
+        recovery = -1.0;
+        tb_error("port 0: no valid stamp after the skew returned within range");
+      end
+      $display("realignment at the limit: port 0 aligned %.2f us and valid stamps %.2f us after lane 1 returned (limit %.2f us), next marker of PCS lane 5 %.2f us after the return, %0d port faults in between",
+               (t_aligned - t_return) / 1000.0, recovery / 1000.0, 2.0 * interval_ns() / 1000.0,
+               (mtsu_model_next_marker_time(0, 5, t_return) - t_return) / 1000.0,
+               faults_aligned - faults_return);
+      if (recovery > 2.0 * interval_ns()) begin
+        tb_error("valid stamps did not resume within two marker intervals after the skew returned within range");
+      end
+
+      // From the first valid stamp on, every stamp is usable and no frame
+      // may be lost, and the port stays aligned without a further fault.
+      if (recovery >= 0.0) begin
+        mtsu_model_loose_close(0, scoreboards[0].first_valid_after_ns);
+        scoreboards[0].strict_from_ns = scoreboards[0].first_valid_after_ns;
+      end
+      valid_aligned = scoreboards[0].n_valid;
       #(4.0 * interval_ns());
+      read_port(0, P_FAULT_CNT, value);
+      read_port(0, P_STATUS, aligned);
+      $display("after realignment: %0d further port faults, aligned %0d, %0d valid stamps",
+               value - faults_aligned, aligned & 1, scoreboards[0].n_valid - valid_aligned);
+      if (value != faults_aligned || (aligned & 1) == 0) begin
+        tb_error("port did not stay aligned after the skew returned within range");
+      end
+      if (scoreboards[0].n_valid == valid_aligned) begin
+        tb_error("no valid stamp in four marker intervals after realignment");
+      end
     end
     drain(50000.0);
   endtask
@@ -598,6 +685,113 @@
     drain(50000.0);
   endtask
 
+  // ==========================================================================
+  // Degraded stamps
+  // ==========================================================================
+
+  localparam logic [15:0] R_TRK_LOOP = 16'h030;
+
+  typedef struct {
+    int valid;
+    int degraded;
+    int invalid;
+    int measured;
+    int within_400;
+    int within_800;
+  } stamp_tally_t;
+
+  function automatic stamp_tally_t stamp_tally(input int port);
+    stamp_tally_t tally;
+
+    tally.valid      = scoreboards[port].n_valid;
+    tally.degraded   = scoreboards[port].n_degraded;
+    tally.invalid    = scoreboards[port].n_invalid;
+    tally.measured   = scoreboards[port].measured;
+    tally.within_400 = scoreboards[port].within_400;
+    tally.within_800 = scoreboards[port].within_800;
+    return tally;
+  endfunction
+
+  task automatic expect_trk_degraded(input string where, input logic [3:0] expected);
+    int value;
+
+    read_port(0, P_STATUS, value);
+    if (value[0] !== 1'b1 || value[7:4] !== 4'hF || value[11:8] !== expected) begin
+      tb_error($sformatf("%s: PORT_STATUS %h, ALIGNED %b TRK_ACQUIRED %h TRK_DEGRADED %h, expected 1 f %h",
+                         where, value, value[0], value[7:4], value[11:8], expected));
+    end
+  endtask
+
+  // Stamps delivered in one window after a guard time, so frames in flight
+  // when the threshold changed are left out.
+  task automatic stamp_window(input string where, input bit degraded, input real length_ns);
+    stamp_tally_t first;
+    stamp_tally_t last;
+    int           measured;
+
+    first = stamp_tally(0);
+    #(length_ns);
+    last = stamp_tally(0);
+    measured = last.measured - first.measured;
+    $display("%s: %0d valid, %0d degraded, %0d invalid, %0d of %0d measured within 400 ps",
+             where, last.valid - first.valid, last.degraded - first.degraded,
+             last.invalid - first.invalid, last.within_400 - first.within_400, measured);
+    if (last.invalid != first.invalid) begin
+      tb_error($sformatf("%s: %0d invalid stamps", where, last.invalid - first.invalid));
+    end
+    if (degraded && (last.valid != first.valid || last.degraded == first.degraded)) begin
+      tb_error($sformatf("%s: %0d valid and %0d degraded stamps, expected only degraded", where,
+                         last.valid - first.valid, last.degraded - first.degraded));
+    end
+    if (!degraded && (last.degraded != first.degraded || last.valid == first.valid)) begin
+      tb_error($sformatf("%s: %0d valid and %0d degraded stamps, expected only valid", where,
+                         last.valid - first.valid, last.degraded - first.degraded));
+    end
+
+    // The threshold leaves the fit alone, so degraded stamps are held to the
+    // bound of valid ones as well as to the 99.9 % target.
+    if (measured == 0) begin
+      tb_error($sformatf("%s: no stamp measured", where));
+    end else if (last.within_800 - first.within_800 != measured) begin
+      tb_error($sformatf("%s: %0d stamps off by more than 800 ps", where,
+                         measured - (last.within_800 - first.within_800)));
+    end else if (real'(last.within_400 - first.within_400) < 0.999 * real'(measured)) begin
+      tb_error($sformatf("%s: fewer than 99.9 %% of stamps within 400 ps", where));
+    end
+  endtask
+
+  task automatic test_stamp_degraded();
+    logic [31:0] loop_word;
+    real         t_restore;
+    real         recovery;
+
+    set_ready(READY_RANDOM);
+    bring_up();
+    traffic_all(1, 64, 256, 1, 3);
+    settle();
+    #5000.0;
+    expect_trk_degraded("settled", 4'h0);
+    stamp_window("settled", 1'b0, 20000.0);
+
+    // zero residual threshold
+    reg_read(R_TRK_LOOP, loop_word);
+    reg_write(R_TRK_LOOP, {16'h0, loop_word[15:0]});
+    #5000.0;
+    expect_trk_degraded("threshold zero", 4'hF);
+    stamp_window("threshold zero", 1'b1, 30000.0);
+    expect_trk_degraded("threshold zero, end", 4'hF);
+
+    // threshold restored
+    reg_write(R_TRK_LOOP, loop_word);
+    t_restore = $realtime;
+    wait_valid_after(0, t_restore, 10000.0, recovery);
+    $display("valid stamps resumed %.2f us after the threshold was restored", recovery / 1000.0);
+    #5000.0;
+    expect_trk_degraded("threshold restored", 4'h0);
+    stamp_window("threshold restored", 1'b0, 20000.0);
+    drain(50000.0);
+  endtask
+
   task automatic test_pps_default_period();
     snap_t s;
     int    expected;
@@ -738,6 +932,29 @@
   `include "mtsu_tb_tests_ref.svh"
   `include "mtsu_tb_tests_servo.svh"
 
+  // The reference and servo tests run in processes of their own. A simulator
+  // that inlines tasks into their caller's process then builds three smaller
+  // functions, which compile in a fraction of the time of one.
+  string group_test;
+  bit    group_ref_go = 1'b0;
+  bit    group_ref_done = 1'b0;
+  bit    group_ref_found = 1'b0;
+  bit    group_servo_go = 1'b0;
+  bit    group_servo_done = 1'b0;
+  bit    group_servo_found = 1'b0;
+
+  initial begin
+    wait (group_ref_go);
+    run_ref_test(group_test, group_ref_found);
+    group_ref_done = 1'b1;
+  end
+
+  initial begin
+    wait (group_servo_go);
+    run_servo_test(group_test, group_servo_found);
+    group_servo_done = 1'b1;
+  end
+
   // ==========================================================================
   // Selection
   // ==========================================================================
@@ -769,15 +986,18 @@
       "seconds_rollover":    test_seconds_rollover();
       "start_after_marker":  test_start_after_marker();
       "latency_change":      test_latency_change();
+      "stamp_degraded":      test_stamp_degraded();
       "pps_default_period":  test_pps_default_period();
       "reset_core":          test_reset_core();
       default: begin
-        bit found;
-        run_ref_test(name, found);
-        if (!found) begin
-          run_servo_test(name, found);
+        group_test = name;
+        group_ref_go = 1'b1;
+        wait (group_ref_done);
+        if (!group_ref_found) begin
+          group_servo_go = 1'b1;
+          wait (group_servo_done);
         end
-        if (!found) begin
+        if (!group_ref_found && !group_servo_found) begin
           $fatal(1, "unknown test %s", name);
         end
       end

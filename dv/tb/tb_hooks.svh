@@ -18,6 +18,10 @@
 `define MTSU_FRAME_RAM        tb_top.u_dut.g_port[0].u_port.u_frame_out.u_frame_ram
 `define MTSU_FRAME_RAM_DEPTH  512
 
+// published time-of-day bus, and the servo instance whose ports are watched
+`define MTSU_TOD_BUS          tb_top.u_dut.tod
+`define MTSU_SERVO            tb_top.u_dut.u_servo
+
 `ifdef MTSU_TB_HOOKS
 `define MTSU_FLIP_DESKEW(l, addr, bit_idx) begin `MTSU_DESKEW_RAM(l).flip_bit(addr, bit_idx); end
 `define MTSU_FLIP_FRAME(addr, bit_idx)     begin `MTSU_FRAME_RAM.flip_bit(addr, bit_idx); end

@@ -127,6 +127,28 @@ module tb_top
     .rsp (axil_rsp)
   );
 
+  mtsu_tb_tod_mon u_tod_mon (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tod   (`MTSU_TOD_BUS)
+  );
+
+  mtsu_tb_pps u_pps (
+    .pps_in      (pps_in),
+    .pps_code_in (pps_code_in)
+  );
+
+  mtsu_tb_cover #(
+    .NPORTS (NPORTS)
+  ) u_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rx_axis_req (rx_axis_req),
+    .rx_axis_rsp (rx_axis_rsp),
+    .axil_req    (axil_req),
+    .axil_rsp    (axil_rsp)
+  );
+
   // ==========================================================================
   // Register access
   // ==========================================================================
@@ -328,6 +350,7 @@ module tb_top
 
     check_tod(s);
     mtsu_model_tod_step(s.epoch, int'(neg), sec, ns);
+    u_tod_mon.expect_step(neg, sec, longint'(ns));
     reg_write(R_STEP_NS, 32'(ns));
     reg_write(R_STEP_SEC_LO, sec[31:0]);
     reg_write(R_STEP_SEC_HI, {16'h0, sec[47:32]});
@@ -680,6 +703,7 @@ module tb_top
   initial begin
     // The resets pulse high once before the first clock edge, so that every
     // asynchronous reset sees a falling edge whatever the initial state.
+    $assertoff(0, u_dut);
     rst_n = 1'b0;
     lane_rst_n = '0;
     #0.05;
@@ -690,8 +714,6 @@ module tb_top
     lane_rst_n = '0;
     lane_stop = '0;
     pma_go = 1'b0;
-    pps_in = 1'b0;
-    pps_code_in = '0;
     pps_q = 1'b0;
     seed = 1;
     interval = 1024;
@@ -716,6 +738,10 @@ module tb_top
     void'($value$plusargs("SKEW=%d", skew_blocks));
     void'($urandom(seed));
     $display("test %s, %0d ports, deskew depth %0d, seed %0d", test_name, NPORTS, DESKEW, seed);
+
+    // design assertions start once every clock has had edges in reset
+    #20.0;
+    $asserton(0, u_dut);
     run_test(test_name);
   end
 

@@ -1,0 +1,342 @@
+// ============================================================================
+// mtsu_tb_cover.sv : cover points of the test plan
+// ============================================================================
+
+`timescale 1ns / 1fs
+
+module mtsu_tb_cover
+  import mtsu_pkg::*;
+  import mtsu_tb_pkg::*;
+#(
+  parameter int NPORTS = 2
+) (
+  input logic                   clk,
+  input logic                   rst_n,
+  input axis_req_t [NPORTS-1:0] rx_axis_req,
+  input axis_rsp_t [NPORTS-1:0] rx_axis_rsp,
+  input axil_req_t              axil_req,
+  input axil_rsp_t              axil_rsp
+);
+
+  localparam int EV_AFTER_TERM = 0;
+  localparam int EV_MARKER_GAP = 1;
+  localparam int EV_CANCELLED  = 2;
+  localparam int EV_DROPPED    = 3;
+  localparam int EV_TRUNCATED  = 4;
+  localparam int EV_PARITY     = 5;
+
+  localparam int EV_NEW_EPOCH  = 0;
+  localparam int EV_ROLLOVER   = 1;
+
+  localparam int EV_REALIGNED  = 0;
+  localparam int EV_GRAY_JUMP  = 1;
+
+  // global page registers of the reference capture unit and the servo
+  localparam logic [11:0] R_REF_IRQ      = 12'h018;
+  localparam logic [11:0] R_SERVO_STATE  = 12'h230;
+  localparam logic [11:0] R_SERVO_COUNTS = 12'h250;
+  localparam logic [11:0] R_REF_COUNTS   = 12'h340;
+  localparam int          SERVO_COUNTS   = 4;
+  localparam int          REF_COUNTS     = 9;
+  localparam int          SERVO_STEP     = 1;
+  localparam int          SERVO_HOLD     = 3;
+  localparam int          SERVO_LEAVE    = 4;
+  localparam int          REF_CAL_DONE   = 8;
+
+  // ==========================================================================
+  // Covergroups
+  // ==========================================================================
+
+  covergroup cg_start with function sample (int lane);
+    cp_lane: coverpoint lane {
+      bins lane[] = {[0 : PCS_LANES - 1]};
+    }
+  endgroup
+
+  covergroup cg_end with function sample (int term, int last_bytes);
+    cp_term: coverpoint term {
+      bins type_of_last[] = {[0 : 7]};
+    }
+    cp_last_beat: coverpoint last_bytes {
+      bins bytes[] = {[1 : AXIS_KEEP_W]};
+    }
+  endgroup
+
+  covergroup cg_frame with function sample (int kind);
+    cp_event: coverpoint kind {
+      bins after_term = {EV_AFTER_TERM};
+      bins marker_gap = {EV_MARKER_GAP};
+      bins cancelled  = {EV_CANCELLED};
+      bins dropped    = {EV_DROPPED};
+      bins truncated  = {EV_TRUNCATED};
+      bins parity     = {EV_PARITY};
+    }
+  endgroup
+
+  covergroup cg_stamp with function sample (int status);
+    cp_status: coverpoint status {
+      bins invalid  = {STAT_INVALID};
+      bins degraded = {STAT_DEGRADED};
+    }
+  endgroup
+
+  covergroup cg_stamp_time with function sample (int kind);
+    cp_event: coverpoint kind {
+      bins new_epoch = {EV_NEW_EPOCH};
+      bins rollover  = {EV_ROLLOVER};
+    }
+  endgroup
+
+  covergroup cg_port with function sample (int kind);
+    cp_event: coverpoint kind {
+      bins realigned = {EV_REALIGNED};
+      bins gray_jump = {EV_GRAY_JUMP};
+    }
+  endgroup
+
+  // one bin per counter, in register order
+  covergroup cg_reference with function sample (int counter);
+    cp_event: coverpoint counter {
+      bins accept        = {0};
+      bins missing       = {1};
+      bins early         = {2};
+      bins glitch        = {3};
+      bins reanchor      = {4};
+      bins mbx_accept    = {5};
+      bins mbx_reject    = {6};
+      bins mbx_overwrite = {7};
+      bins cal_done      = {8};
+    }
+  endgroup
+
+  covergroup cg_servo with function sample (int counter);
+    cp_event: coverpoint counter {
+      bins update  = {0};
+      bins step    = {1};
+      bins outlier = {2};
+      bins hold    = {3};
+      bins leave   = {4};
+    }
+  endgroup
+
+  cg_start      start_cover = new();
+  cg_end        end_cover = new();
+  cg_frame      frame_cover = new();
+  cg_stamp      stamp_cover = new();
+  cg_stamp_time stamp_time_cover = new();
+  cg_port       port_cover = new();
+  cg_reference  reference_cover = new();
+  cg_servo      servo_cover = new();
+
+  // ==========================================================================
+  // Frame stream of every port
+  // ==========================================================================
+
+  // A frame counts for the end points only when it ends without err, and a
+  // stamp counts for the epoch points only when it is not invalid. The first
+  // stamp after a core reset starts a new history.
+  int     frame_bytes[NPORTS] = '{default: 0};
+  bit     in_frame[NPORTS] = '{default: 1'b0};
+  int     err_frames[NPORTS] = '{default: 0};
+  bit     have_stamp[NPORTS] = '{default: 1'b0};
+  int     stamp_epoch[NPORTS] = '{default: 0};
+  longint stamp_sec[NPORTS] = '{default: 0};
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NPORTS; p++) begin
+      axis_req_t beat;
+
+      beat = rx_axis_req[p];
+      if (rst_n !== 1'b1) begin
+        in_frame[p]   = 1'b0;
+        have_stamp[p] = 1'b0;
+        frame_bytes[p] = 0;
+      end else if (beat.tvalid === 1'b1 && rx_axis_rsp[p].tready === 1'b1) begin
+
+        // first beat
+        if (!in_frame[p]) begin
+          in_frame[p] = 1'b1;
+          frame_bytes[p] = 0;
+          if (beat.tuser.status != STAT_VALID) begin
+            stamp_cover.sample(int'(beat.tuser.status));
+          end
+          if (beat.tuser.status != STAT_INVALID) begin
+            if (have_stamp[p] && int'(beat.tuser.epoch) != stamp_epoch[p]) begin
+              stamp_time_cover.sample(EV_NEW_EPOCH);
+            end else if (have_stamp[p] && longint'(beat.tuser.sec) != stamp_sec[p]) begin
+              stamp_time_cover.sample(EV_ROLLOVER);
+            end
+            have_stamp[p]  = 1'b1;
+            stamp_epoch[p] = int'(beat.tuser.epoch);
+            stamp_sec[p]   = longint'(beat.tuser.sec);
+          end
+        end
+        frame_bytes[p] += $countones(beat.tkeep);
+
+        // last beat
+        if (beat.tlast === 1'b1) begin
+          in_frame[p] = 1'b0;
+          if (beat.tuser.err === 1'b1) begin
+            err_frames[p]++;
+          end else begin
+            end_cover.sample(frame_bytes[p] % 8, (frame_bytes[p] - 1) % AXIS_KEEP_W + 1);
+          end
+          if (beat.tuser.trunc === 1'b1) begin
+            frame_cover.sample(EV_TRUNCATED);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scoreboard events
+  // ==========================================================================
+
+  // The start lane and the position of a start in the stream are known only
+  // to the model, so these points follow the scoreboard's counts of frames
+  // that were paired with the model, arrived whole and carried no err.
+  int seen_lane[NPORTS][PCS_LANES] = '{default: '{default: 0}};
+  int seen_after_term[NPORTS] = '{default: 0};
+  int seen_marker_gap[NPORTS] = '{default: 0};
+  int seen_cancelled[NPORTS] = '{default: 0};
+  int seen_dropped[NPORTS] = '{default: 0};
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NPORTS; p++) begin
+      mtsu_scoreboard sb;
+
+      sb = scoreboards[p];
+      if (sb == null) begin
+        continue;
+      end
+      for (int k = 0; k < PCS_LANES; k++) begin
+        for (; seen_lane[p][k] < sb.start_lane[k]; seen_lane[p][k]++) begin
+          start_cover.sample(k);
+        end
+      end
+      for (; seen_after_term[p] < sb.after_term; seen_after_term[p]++) begin
+        frame_cover.sample(EV_AFTER_TERM);
+      end
+      for (; seen_marker_gap[p] < sb.marker_gap; seen_marker_gap[p]++) begin
+        frame_cover.sample(EV_MARKER_GAP);
+      end
+      for (; seen_cancelled[p] < sb.cancelled; seen_cancelled[p]++) begin
+        frame_cover.sample(EV_CANCELLED);
+      end
+      for (; seen_dropped[p] < sb.dropped; seen_dropped[p]++) begin
+        frame_cover.sample(EV_DROPPED);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Register reads
+  // ==========================================================================
+
+  // Reads complete in order, so each read data beat pairs with the oldest
+  // accepted read address.
+  logic [AXIL_ADDR_W-1:0] read_addr[$];
+  bit                     was_aligned[NPORTS] = '{default: 1'b0};
+  bit                     lost_alignment[NPORTS] = '{default: 1'b0};
+  int                     fault_count[NPORTS] = '{default: 0};
+
+  always @(negedge clk) begin
+    if (rst_n !== 1'b1) begin
+      read_addr.delete();
+      for (int p = 0; p < NPORTS; p++) begin
+        was_aligned[p]    = 1'b0;
+        lost_alignment[p] = 1'b0;
+        fault_count[p]    = 0;
+      end
+    end else begin
+      if (axil_req.arvalid === 1'b1 && axil_rsp.arready === 1'b1) begin
+        read_addr.push_back(axil_req.araddr);
+      end
+      if (axil_rsp.rvalid === 1'b1 && axil_req.rready === 1'b1 && read_addr.size() != 0) begin
+        register_read(read_addr.pop_front(), axil_rsp.rdata);
+      end
+    end
+  end
+
+  // A port fault shows as a lower ALIGNED or a higher FAULT_CNT, and it is
+  // covered once ALIGNED reads one again.
+  function automatic void register_read(input logic [AXIL_ADDR_W-1:0] addr,
+                                        input logic [31:0] data);
+    int          page;
+    logic [11:0] offset;
+    int          p;
+
+    page   = int'(addr[15:12]);
+    offset = addr[11:0] & 12'hffc;
+
+    // A counter that has counted, a status bit that was set, or the servo
+    // state in holdover. Only REF_IRQ_STATUS tells of a holdover exit.
+    if (page == 0) begin
+      if (offset == R_REF_IRQ) begin
+        for (int i = 0; i < 7; i++) begin
+          if (data[i]) begin
+            reference_cover.sample(i);
+          end
+        end
+        if (data[7]) begin
+          reference_cover.sample(REF_CAL_DONE);
+        end
+        if (data[8]) begin
+          servo_cover.sample(SERVO_STEP);
+        end
+        if (data[9]) begin
+          servo_cover.sample(SERVO_HOLD);
+        end
+        if (data[10]) begin
+          servo_cover.sample(SERVO_LEAVE);
+        end
+      end
+      if (offset == R_SERVO_STATE && data[1:0] == 2'd3) begin
+        servo_cover.sample(SERVO_HOLD);
+      end
+      if (data != 0 && offset >= R_REF_COUNTS && offset < R_REF_COUNTS + 12'(4 * REF_COUNTS)) begin
+        reference_cover.sample(int'((offset - R_REF_COUNTS) >> 2));
+      end
+      if (data != 0 && offset >= R_SERVO_COUNTS &&
+          offset < R_SERVO_COUNTS + 12'(4 * SERVO_COUNTS)) begin
+        servo_cover.sample(int'((offset - R_SERVO_COUNTS) >> 2));
+      end
+      return;
+    end
+    if (page > NPORTS) begin
+      return;
+    end
+    p = page - 1;
+    case (offset)
+      P_STATUS[11:0]: begin
+        if (data[0] && lost_alignment[p]) begin
+          port_cover.sample(EV_REALIGNED);
+          lost_alignment[p] = 1'b0;
+        end
+        if (!data[0] && was_aligned[p]) begin
+          lost_alignment[p] = 1'b1;
+        end
+        was_aligned[p] = data[0];
+      end
+      P_FAULT_CNT[11:0]: begin
+        if (int'(data) > fault_count[p]) begin
+          lost_alignment[p] = 1'b1;
+        end
+        fault_count[p] = int'(data);
+      end
+      P_PERR_CNT[11:0]: begin
+        if (data != 0 && err_frames[p] != 0) begin
+          frame_cover.sample(EV_PARITY);
+        end
+      end
+      default: begin
+        if (offset >= P_GRAY_JUMP_0[11:0] && offset < P_GRAY_JUMP_0[11:0] + 12'(4 * LANES) &&
+            data != 0) begin
+          port_cover.sample(EV_GRAY_JUMP);
+        end
+      end
+    endcase
+  endfunction
+
+endmodule
