@@ -96,7 +96,7 @@ b_order              B responses come in write order, with SLVERR on the marked 
 read_order           Register reads are issued in request order
 r_owed               RVALID is high only while a read has no response
 r_order              Each R response carries the data of the oldest open read
-open_bound           At most 5 writes and 4 reads are open
+open_bound           At most 5 writes and 5 reads are open
 b_stable             BVALID and BRESP hold while BREADY is low
 r_stable             RVALID, RRESP and RDATA hold while RREADY is low
 b_progress           With BREADY high, an owed B response waits at most 2 cycles

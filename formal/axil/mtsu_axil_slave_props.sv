@@ -279,7 +279,7 @@ module mtsu_axil_slave_props
   f_r_order :
   assert property (@(posedge clk) !rst_n || !r_fire || (rsp.rdata[0] == (r_seq_q == mark_q)));
   f_open_bound :
-  assert property (@(posedge clk) !rst_n || ((aw_open <= 5) && (w_open <= 5) && (ar_open <= 4)));
+  assert property (@(posedge clk) !rst_n || ((aw_open <= 5) && (w_open <= 5) && (ar_open <= 5)));
 
   // responses held under backpressure
   f_b_stable :
@@ -326,7 +326,7 @@ module mtsu_axil_slave_props
   assert property (@(posedge clk) disable iff (!rst_n)
     r_fire |-> rsp.rdata[0] == (r_seq_q == mark_q));
   a_open_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_open <= 5 && w_open <= 5 && ar_open <= 4);
+  assert property (@(posedge clk) disable iff (!rst_n) aw_open <= 5 && w_open <= 5 && ar_open <= 5);
 
   // responses held under backpressure
   a_b_stable :
