@@ -15,8 +15,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 SCRATCH = os.path.join(ROOT, "build", "mutants", "draw")
 
 WRAPPERS = {"mtsu_pkg", "mtsu_sync", "mtsu_rst_sync", "mtsu_cdc_fifo",
-            "mtsu_fifo", "mtsu_ram_1r1w", "mtsu_clk_gate", "mtsu_port",
-            "mtsu_top"}
+            "mtsu_fifo", "mtsu_fifo_reg", "mtsu_ram_1r1w", "mtsu_ram_tile",
+            "mtsu_clk_gate", "mtsu_sync_neg", "mtsu_port", "mtsu_top"}
 
 HEADER = """\
 # ============================================================================
@@ -239,6 +239,8 @@ def main():
     parser.add_argument("--count", type=int, default=15, help="lines per class")
     parser.add_argument("--seed", default="melfi-tsu mutants")
     parser.add_argument("--add", action="store_true", help="append to an existing table")
+    parser.add_argument("--units", nargs="*", default=[],
+                        help="file name prefixes that a later draw is limited to")
     args = parser.parse_args()
 
     existing = []
@@ -253,6 +255,8 @@ def main():
     taken = {(row[1], row[2]) for row in existing}
     pool = []
     for path in unit_files():
+        if args.units and not os.path.basename(path).startswith(tuple(args.units)):
+            continue
         if path not in tests:
             print("no unit test reads %s, left out of the draw" % path)
             continue

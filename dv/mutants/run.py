@@ -33,8 +33,10 @@ def unit_tests():
         for line in handle:
             row = line.split("#", 1)[0].split()
             if row:
+                # C sources of a row are given from the tree
                 tests[row[0]] = {"top": row[1], "flist": row[2], "seed": row[3],
-                                 "plusargs": row[4:]}
+                                 "plusargs": [os.path.join(ROOT, arg) if arg.endswith(".c")
+                                              else arg for arg in row[4:]]}
     return tests
 
 
@@ -50,7 +52,9 @@ def file_list(flist, rtl, path):
             line = line.strip()
             if not line or line.startswith(("//", "#")):
                 continue
-            if line.startswith(("+", "-")):
+            if line.startswith("+incdir+"):
+                lines.append("+incdir+" + os.path.join(ROOT, line[8:]))
+            elif line.startswith(("+", "-")):
                 lines.append(line)
             elif line.startswith("rtl/"):
                 lines.append(os.path.join(rtl, line[4:]))
