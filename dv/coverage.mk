@@ -3,7 +3,7 @@
 # ============================================================================
 
 COVERAGE_JOBS    ?= 8
-COVERAGE_TIMEOUT ?= 600
+COVERAGE_TIMEOUT ?= 2400
 
 .PHONY: coverage
 

@@ -17,6 +17,13 @@ OUT = os.path.join(ROOT, "build", "cov")
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
 
+
+def set_folders(data, out):
+    global DATA, OUT
+    DATA = os.path.abspath(data)
+    OUT = os.path.abspath(out)
+
+
 # ----------------------------------------------------------------------------
 # Units and their files
 # ----------------------------------------------------------------------------
@@ -38,56 +45,39 @@ UNITS = [
 ]
 
 # ----------------------------------------------------------------------------
-# Cover points read from the run logs
+# Cover points of the test plan
 # ----------------------------------------------------------------------------
 
-# Each point of the test plan is counted from the testbench lines
-# "cover <point>: <count>". The points below were reported before those lines
-# existed and are also counted from the summary lines.
-COVER_PATTERNS = {
-    "Cancelled frame":            r"port \d+: delivered \d+, cancelled (\d+)",
-    "Dropped frame":              r"port \d+: delivered .*, dropped (\d+)",
-    "Truncated frame":            r"port \d+: delivered .*, trunc (\d+)",
-    "Parity error on a frame":    r"parity errors counted, (\d+) frames with err",
-    "Degraded or invalid stamp":  r"stamps valid \d+, degraded (\d+), invalid (\d+)",
-    "Port fault and realignment": r"port faults at depth \+ \d+: (\d+), aligned 1"
-                                  r"|port faults after the slip: (\d+)",
-    "Gray jump counted":          r"(\d+) Gray jumps after an injected fault",
-}
-
-
 def plan_cover_points(path):
+    """Rows of the plan's cover point table as (name, [covergroup paths])."""
     with open(path) as handle:
         text = handle.read()
     match = re.search(r"^\d+\.\s+Cover points\s*\n=+\n(.*?)(?=^\d+\.\s+\S.*\n=+\n|\Z)",
                       text, re.S | re.M)
     if not match:
         return None
-    names = []
+    rows = []
     rules = 0
+    columns = []
     for line in match.group(1).splitlines():
         if re.match(r"^=+(\s+=+)*\s*$", line):
             rules += 1
+            columns = [m.span() for m in re.finditer(r"=+", line)]
             continue
-        if rules == 2 and line.strip() and not line.startswith(" "):
-            names.append(re.split(r"\s{2,}", line.strip())[0])
-    return names
+        if rules != 2 or not line.strip() or len(columns) < 2:
+            continue
+        cells = [line[a:b if i + 1 < len(columns) else None].strip()
+                 for i, (a, b) in enumerate(columns)]
+        paths = re.findall(r"``([\w.\[\]]+)``", cells[1])
+        if cells[0]:
+            rows.append((cells[0], paths))
+        elif rows:
+            rows[-1][1].extend(paths)
+    return rows
 
 
-def count_cover_points(names, logs):
-    counts = {name: 0 for name in names}
-    for log in logs:
-        with open(log, errors="replace") as handle:
-            text = handle.read()
-        for name in names:
-            pattern = COVER_PATTERNS.get(name)
-            if pattern:
-                for found in re.finditer(pattern, text):
-                    counts[name] += sum(int(g) for g in found.groups() if g)
-            for found in re.finditer(r"^cover %s: (\d+)" % re.escape(name),
-                                     text, re.M | re.I):
-                counts[name] += int(found.group(1))
-    return counts
+def cover_bins(bins, path):
+    return {h: c for h, c in bins.items() if h == path or h.startswith(path + ".")}
 
 
 # ----------------------------------------------------------------------------
@@ -206,7 +196,9 @@ def read_info(path):
 
 
 def user_points(dat):
+    """Cover properties keyed by place, and covergroup bins by their name."""
     points = {}
+    bins = {}
     with open(dat) as handle:
         for line in handle:
             match = re.match(r"^C '(.*)' (\d+)$", line.strip())
@@ -216,10 +208,14 @@ def user_points(dat):
             page = fields.get("page", "")
             if page.startswith("v_line") or page.startswith("v_branch"):
                 continue
+            if page.startswith("v_covergroup"):
+                name = fields.get("h", page)
+                bins[name] = bins.get(name, 0) + int(match.group(2))
+                continue
             key = "%s:%s %s" % (fields.get("f", "?"), fields.get("l", "?"),
                                 fields.get("o", page))
             points[key] = points.get(key, 0) + int(match.group(2))
-    return points
+    return points, bins
 
 
 # ----------------------------------------------------------------------------
@@ -346,7 +342,10 @@ def main():
     parser.add_argument("--exclusions",
                         default=os.path.join(ROOT, "dv", "coverage_exclusions.txt"))
     parser.add_argument("--plan", default=os.path.join(ROOT, "doc", "verification.rst"))
+    parser.add_argument("--data", default=DATA, help="folder of the coverage runs")
+    parser.add_argument("--out", default=OUT, help="folder of the merged results")
     args = parser.parse_args()
+    set_folders(args.data, args.out)
     os.makedirs(OUT, exist_ok=True)
     errors = []
 
@@ -397,7 +396,7 @@ def main():
             if name not in rows and not whole_file(ranges, name):
                 errors.append("%s has no coverage points" % name)
 
-        points = user_points(dat)
+        points, bins = user_points(dat)
         if points:
             missed = sorted(k for k, c in points.items() if not c)
             report += ["", "User cover points: %d of %d hit" % (
@@ -416,22 +415,31 @@ def main():
     else:
         report += ["", "No failing run left coverage data."]
 
-    # test plan cover points
-    names = plan_cover_points(args.plan)
-    if not names:
+    # Test plan cover points, from the covergroup bins of the passing merge.
+    # A point is hit when every bin under each of its paths is hit.
+    plan = plan_cover_points(args.plan)
+    if not plan:
         errors.append("no cover point table in %s" % os.path.relpath(args.plan, ROOT))
-        names = []
-    logs = [os.path.join(DATA, "log", n + ".vl.log") for n, k, _ in passing
-            if k == "top"]
-    counts = count_cover_points(names, logs)
-    report += ["", "Test plan cover points (passing top-level runs)"]
-    for name in names:
-        if counts[name]:
-            state = "hit %d" % counts[name]
+        plan = []
+    if not passing:
+        bins = {}
+    report += ["", "Test plan cover points (covergroup bins of the passing runs)"]
+    for name, paths in plan:
+        found = {}
+        for path in paths:
+            found.update(cover_bins(bins, path))
+        missed = sorted(h for h, c in found.items() if not c)
+        if not paths:
+            state = "MISSED (no covergroup named)"
+        elif not found:
+            state = "MISSED (no bins of %s in the data)" % ", ".join(paths)
+        elif missed:
+            state = "MISSED (%d of %d bins: %s)" % (len(missed), len(found),
+                                                    ", ".join(missed))
         else:
-            state = "MISSED"
+            state = "hit, %d bins, least hit %d" % (len(found), min(found.values()))
         report.append("  %-30s %s" % (name, state))
-        if not counts[name]:
+        if state.startswith("MISSED"):
             errors.append("cover point '%s' missed" % name)
 
     # outcome

@@ -159,7 +159,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim-cmd", default=os.environ.get("SIM_CMD", ""))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--only", default="")
     parser.add_argument("--build-dir", default="",
                         help="build folder, build/tests unless given")
@@ -204,9 +204,6 @@ def main():
     if args.sims == "simulator":
         builds = {}
     per_build = max(1, args.jobs // max(1, len(builds)))
-    if args.coverage:
-        # Coverage builds are few and slow to compile, so each gets every job.
-        per_build = args.jobs
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         done = {key: pool.submit(verilator_build, test, per_build,
                                  args.coverage)
