@@ -36,7 +36,9 @@ The target fails on any of the following:
 
 - RTL line coverage under 90 % or branch coverage under 90 %, totalled over
   ``rtl/*.sv`` after exclusions
-- a cover point of the verification plan not hit by a passing top-level run
+- a cover point of the verification plan with a covergroup bin that no
+  passing top-level run hit, or with no bins in the data
+- a cover property in the RTL that no passing run hit
 - a run that wrote no coverage data (a failed build, a timeout or an abort)
 - no passing unit run or no passing top-level run
 - a file of ``rtl/mtsu.f`` with no coverage points, unless it is excluded
@@ -58,24 +60,18 @@ and wiring) and ``mtsu_clk_gate`` (not instantiated in this release).
 1.4 Cover points
 ----------------
 
-The cover points of the verification plan are counted from the logs of the
-passing top-level runs. The scoreboard prints a line ``cover <point>:
-<count>`` for every point at the end of each test. The points in the
-following table are also counted from summary lines that the testbench
-prints.
+The cover points of the verification plan are covergroups of the testbench
+(Melfi-TSU Verification, section 5), which Verilator counts with
+``--coverage-user`` and writes into the same data files as the lines and
+branches. ``verilator_coverage`` merges their bins with the rest, and
+``dv/coverage.py`` reads each plan point's covergroup path from the plan's
+table and finds its bins by name in the passing merge. A point is hit when
+it has bins in the data and every one of them counts at least once. The
+counts printed by the scoreboard at the end of a test are not read.
 
-============================ ===============================================
-Cover point                  Counted from
-============================ ===============================================
-Cancelled frame              ``cancelled`` in the port summary
-Dropped frame                ``dropped`` in the port summary
-Truncated frame              ``trunc`` in the port summary
-Parity error on a frame      Frames with err in the parity tests
-Degraded or invalid stamp    ``degraded`` and ``invalid`` stamp counts
-Port fault and realignment   Port faults with ``aligned 1`` (deskew_limit),
-                             and port faults after a slip (block_slip)
-Gray jump counted            Gray jumps after an injected fault
-============================ ===============================================
+``run_tests.py --coverage --build-dir DIR`` and ``coverage.py --data DIR
+--out DIR`` run the same flow in another folder, which leaves the folders of
+``make coverage`` untouched.
 
 2. Results
 ==========
@@ -116,6 +112,35 @@ File                      Lines   Branches
 ``mtsu_regs_global``      96.1 %  96.0 %
 ========================= ======= ========
 
-All 14 cover points of the test plan were hit, the rarest being a stamp
-across a seconds rollover and a port fault with realignment (once each).
-The target passed.
+In that run the 14 cover points of the receive path were still counted from
+the lines that the testbench printed, and all of them were hit. The target
+passed.
+
+The covergroups were then counted on their own, in a coverage run of the 42
+top-level tests of the receive path. Verilator started each test from a
+random state, with the design's assertions turned off until every clock had
+one edge with its reset asserted. 41 runs passed, and ``deskew_limit`` at
+depth 128 failed (Melfi-TSU Verification, section 7). The following table
+gives the least-hit bin of each point over the passing runs.
+
+============================ ===== =========
+Cover point                  Bins  Least hit
+============================ ===== =========
+Start on each PCS lane       20    10,829
+Each terminate type          8     25,436
+Last beat of 1 to 32 bytes   32    6,290
+Start after terminate        1     66,989
+Start in a marker gap        1     288
+Cancelled frame              1     40
+Dropped frame                1     2,706
+Truncated frame              1     1,708
+Parity error on a frame      1     2
+Stamp in a new epoch         1     13
+Stamp across a rollover      1     1
+Degraded or invalid stamp    2     0 (degraded)
+Port fault and realignment   1     9
+Gray jump counted            1     3
+============================ ===== =========
+
+No test delivers a stamp with status degraded, so that point is missed and
+the target fails on it.

@@ -485,12 +485,12 @@ Stage Work
 4     Slot state update, ``out_blk``, ``marker_seen`` and ``mismatch``
 ===== ====================================================================
 
-A slot holds a lock flag, its lane number, a candidate lane, a count of
-blocks since its last marker, a flag that marks the next block as the
-expected marker position, and a count of consecutive mismatches. A block is
-a marker by content when it is a control block whose M0 to M2 equal a table
-entry and whose M4 to M6 are their complement. The BIP bytes are not
-checked. The lock rules are given in the following table, where the interval
+A slot holds a lock flag, its lane number, a candidate lane with an early
+flag, a count of blocks since its last marker, a flag that marks the next
+block as the expected marker position, and a count of consecutive
+mismatches. A block is a marker by content when it is a control block whose
+M0 to M2 equal a table entry and whose M4 to M6 are their complement. The
+BIP bytes are not checked. The lock rules are given in the following table, where the interval
 is ``marker_cfg.interval`` and a block at the expected position is the
 interval-th block after the previous marker of that slot.
 
@@ -501,6 +501,10 @@ Unlocked slot, marker by content               Candidate for that lane, count re
 Candidate lane again at the expected position  Lock on that lane
 Marker by content with ``round_open`` high     Lock at once (fast relock) if the lane is not
                                                in ``port_held``
+Marker by content with ``round_open`` low      Candidate as above, early if the lane is not in
+                                               ``port_held``
+Early candidate and ``round_open`` high        Lock on the candidate lane (early relock) if it
+                                               is not in ``port_held``
 Expected position without the candidate lane   Candidate dropped
 Locked slot, own marker at expected position   ``marker`` set, ``marker_seen`` pulses, count
                                                restarts
@@ -524,8 +528,8 @@ block lock held. The slot then leaves marker lock at that block, and neither
 ``mismatch`` nor ``marker_seen`` pulses. The deskew unit faults the port on
 the lock drop, whereas a counted mismatch would let misaligned frames through
 for up to four marker intervals. A slot that slipped earlier keeps its marker
-as a candidate and does not relock on it even with ``round_open`` high, so
-the lock drop is always seen. A slot that slipped later relocks on its
+as a candidate that is never early and does not relock on it even with
+``round_open`` high, so the lock drop is always seen. A slot that slipped later relocks on its
 displaced marker by the usual rules.
 
 An unlocked slot marks a block by content. ``map`` and ``held`` come from the
@@ -537,11 +541,19 @@ the expected positions were counted against the old value.
 ``mtsu_marker_round`` raises ``round_open`` at the edge after the first
 ``marker_seen`` of any engine of the port while it is low, and holds it for
 (``CFG.deskew_depth`` + 3) x 8 core cycles. Further ``marker_seen`` pulses
-inside the window do not extend it. Fast relock therefore needs a locked
-lane whose marker of the same round arrived earlier, so after a reset the
-first lock of every slot takes two markers, and a lane that returns from a
-fault locks on its first marker unless its markers lead every other lane of
-the port.
+inside the window do not extend it. A marker that finds the window open
+has a locked lane's marker of the same round at most the window ahead of
+it. A marker that finds it closed may instead lead every locked lane, as a
+lane carrying the least skewed PCS lanes does when it returns from a fault.
+Its slot keeps the candidate as early for ``CFG.deskew_depth`` + 3 blocks
+and locks when ``round_open`` rises within them, so a returning lane locks
+on its first marker whether it leads or trails the round. Without the early
+lock, a lane whose first marker after block lock leads the others waits one
+more marker interval, which at a deskew depth of 128 takes the lane fault
+recovery past two intervals. The early flag is set only when the lane is
+free, and the lane is tested against ``port_held`` again, one cycle late,
+before the lock. After a reset no slot is locked and no window opens, so the
+first lock of every slot takes two markers.
 
 4.3 Deskew buffers
 ------------------
@@ -857,25 +869,37 @@ At each sample the loop computes
 * F ← F + e · 2^−ki_shift, with e read as core cycles.
 
 F is the frequency state in core cycles per lane cycle with 40 fraction bits
-and resets to 575 / 402.83203125. The period is P = F × ``rate``, computed
-from F with 23 fraction bits and the rate with 31 fraction bits. Products
-of single bytes are formed first and joined into bytes of F times halves of
-the rate, which are paired into four partial products and summed in 16-bit
-digits, six cycles from F to P. The rate word is registered on entry and
-reaches P seven cycles after it changes on ``rate``. A change of the rate
-word therefore rescales P without disturbing the fit. Because e is read
+and resets to 575 / 402.83203125. It is held in three 14-bit segments, each
+taking the carry of the one below a cycle later, and the segments are
+realigned before use. The period is P = F × ``rate``, computed from F with 23
+fraction bits and the rate with 31 fraction bits. Products of a nibble of F
+and a byte of the rate are formed first and joined into products of single
+bytes, then into bytes of F times halves of the rate, which are paired into
+four partial products and summed in 16-bit digits. F passes an operand
+register first, so P follows F by eight cycles. The rate word is registered on
+entry and reaches P eight cycles after it changes on ``rate``. A change of the
+rate word therefore rescales P without disturbing the fit. Because e is read
 as cycles, the integral gain is scaled by 1 / ``rate`` (about 0.575).
 
 The time base difference is taken from the low 24 bits of ``tb``, so the fit
 follows the published time base exactly, including its truncation to 16
 fraction bits.
 
+Each loop add is a single 24-bit stage with nothing ahead of it. Steps are
+classified by comparing the count with the previous count and its
+successor, and in the same stage the increment less the correction
+(P − (E(k) − E(k−1)) or −(E(k) − E(k−1))) is selected and registered. The P
+used there is therefore one cycle older than in the phase add, which a
+period that moves by parts per billion does not notice. The increment is
+zero while the loop is held.
+
 Outputs
 ~~~~~~~
 
 ``trk`` is registered and describes one sample. ``t_last`` is E(k) + φ,
-formed in three 24-bit segments with registered carries. ``c_last`` is the
-sample's count, and ``ui`` is the period used for that sample divided by 64,
+formed in three 24-bit segments with registered carries. The low segment is
+a carry-select add of two 12-bit halves. ``c_last`` is the sample's count,
+and ``ui`` is the period used for that sample divided by 64,
 that is P with 34 fraction bits. The estimate for the sample taken at core
 edge k is visible in the cycle after edge k + 8. ``t_last`` and ``c_last``
 are only meaningful while ``acquired`` is high.
@@ -960,7 +984,7 @@ Case                             Phase rms    Phase max    Period error max
 ================================ ============ ============ ===================
 Offset −86 ppm                   3.9 ps       10.9 ps      14.3 fs
 Offset +100 ppm                  3.4 ps       10.0 ps      12.4 fs
-Offset −100 ppm                  5.4 ps       15.6 ps      19.1 fs
+Offset −100 ppm                  5.3 ps       15.6 ps      19.1 fs
 Rate word +50 ppm in mid-run     3.9 ps       11.0 ps      14.3 fs
 ================================ ============ ============ ===================
 
@@ -969,6 +993,13 @@ period error is not checked for 16 cycles after a rate change, while the new
 rate passes the multiply. The testbench also checks the recovery from a Gray
 jump, a 100 µs stopped clock (no jump), a 100 µs lane reset and a core reset
 in mid-run, each followed by a new fit within the same limits.
+
+The unit alone has been synthesized at the slow corner. Under ideal clocks
+with wire loads by fan-out it meets the clock by 45 ps (+53 ps by the layout
+estimate). In the whole design the nibble products miss by 31 ps, on the
+fan-out of the frequency operand register, which synthesis leaves unbuffered
+in that view. The layout estimate of the whole design meets the clock on
+every tracker path.
 
 4.6 Stamp calculator
 --------------------
@@ -1216,13 +1247,18 @@ are don't-care and are masked by ``tkeep``.
 A word can complete two beats at a frame's end, but the frame buffer takes one
 write per cycle, so beats pass through a write queue of four entries. The end
 of every frame also takes one queue entry, either with its last beat or on its
-own. The end record of a published frame is written when that entry leaves
-the queue, so a descriptor never points at a beat that is still in the queue.
+own. An entry that leaves the queue is registered and written to the frame
+buffer or the end record queue in the next cycle, so every RAM input comes
+from a flop. The end record of a published frame is written in the same way
+as its beats and after them, so a descriptor never points at a beat that is
+not yet written. The end pointer and the resolved number seen by the
+committer move with the end record write.
 
 The frame buffer is a ring of ``CFG.frame_words`` words of 256 data bits and
 8 even-parity bits, one for each 32-bit lane. The writer allocates a word when
 a beat enters the queue. The reader releases a word when it issues the read
-of that word.
+of that word. The buffer and descriptor occupancies are formed for every
+outcome of a word from registers, and the drop decision only selects one.
 
 4.7.3 Drops, truncation and cancels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1251,7 +1287,9 @@ ends with no data bytes is treated in the same way.
 ~~~~~~~~~~~~~~~
 
 Stamps wait in a 16-entry FIFO. Every frame resolves in start order, either
-as an end record in the end record queue or as a discard. The committer
+as an end record in the end record queue or as a discard. The stamp FIFO and
+the end record fetch FIFO (``mtsu_fifo_reg``) hold their head entry in a
+register, so the compare starts at flops. The committer
 compares the stamp at the head of the FIFO with the oldest end record that has
 no stamp yet:
 
@@ -1261,7 +1299,9 @@ no stamp yet:
 * a stamp ahead of the record pulses ``resync`` and commits the frame with
   zero time fields and status invalid, and the stamp stays for the next frame.
 
-A stamp ahead of its frame cannot occur with a correct decoder and stamp
+Start numbers are compared as signed 16-bit differences. The upper byte of a
+difference is formed for both borrows of the lower byte at once. A stamp
+ahead of its frame cannot occur with a correct decoder and stamp
 calculator, and an assertion flags it. Stamps may arrive before or after the
 frame's end. The end record queue and the descriptor queue each hold
 ``CFG.desc_depth`` entries and share one index, so the committer never
@@ -1282,7 +1322,12 @@ record is written.
 
 The reader prefetches up to four descriptors and keeps up to four beats in an
 output FIFO, counting reads in flight, so the one-cycle RAM latency costs no
-throughput. ``tvalid`` and the beat stay unchanged until ``tready`` is high.
+throughput. The output FIFO holds its head entry in a register, so
+``tvalid``, ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` all come straight
+from flops, and ``tvalid`` is low while ``rst_n`` is low. A beat that
+reaches an empty output FIFO is presented in the next cycle, as from a
+first-word-fall-through FIFO. ``tvalid`` and the beat stay unchanged until
+``tready`` is high.
 ``tkeep`` has all 32 bits set except on a partial last beat, where it has the
 low ``len mod 32`` bits set. The following table gives the TUSER fields.
 
@@ -1314,12 +1359,12 @@ Store             Depth                   Width   Kind
 ================= ======================= ======= =================================
 Frame buffer      ``CFG.frame_words``     264     ``mtsu_ram_1r1w``
 End record queue  ``CFG.desc_depth``      50      ``mtsu_ram_1r1w``
-End record fetch  4                       50      ``mtsu_fifo``
+End record fetch  4                       50      ``mtsu_fifo_reg``
 Descriptor queue  ``CFG.desc_depth``      146     ``mtsu_ram_1r1w``
 Write queue       4                       318     flops
-Stamp FIFO        16                      128     ``mtsu_fifo``
+Stamp FIFO        16                      128     ``mtsu_fifo_reg``
 Descriptor fetch  4                       146     ``mtsu_fifo``
-Output FIFO       4                       417     ``mtsu_fifo``
+Output FIFO       4                       417     ``mtsu_fifo_reg``
 ================= ======================= ======= =================================
 
 4.7.7 Rates
@@ -1364,10 +1409,13 @@ Resync                      One stamp withheld, one ``resync``
 Reset in traffic            Reset mid-frame, a start in the first cycle after it
 =========================== =====================================================
 
-The unit alone has been synthesized at the slow corner. It meets the clock
-by the layout estimate of synthesis (+25 ps). Under ideal clocks with wire
-loads by fan-out, the stamp FIFO pop path misses by 2 ps. Layout has not been
-run.
+The unit alone has been synthesized at the slow corner. Under ideal clocks
+with wire loads by fan-out, every path between its registers meets the clock
+by 252 ps or more, and the layout estimate of synthesis gives +33 ps. The
+worst path of the unit alone starts at the decoder word input, which the
+unit constraints take to arrive half a cycle late, and misses by 66 ps. In
+the whole design that input leaves a register of the decoder, and the worst
+path of the frame output meets the clock by 187 ps. Layout has not been run.
 
 4.8 Time-of-day counter
 -----------------------
@@ -1483,10 +1531,648 @@ it on several seeds.
 4.9 Registers, counters and interrupts
 --------------------------------------
 
-``mtsu_regs`` holds the AXI4-Lite slave (``mtsu_axil_slave``), the global page
-(``mtsu_regs_global``) and one page per port (``mtsu_regs_port``). The slave
-accepts address and data in either order and returns read data two cycles
-after the address handshake. Event counters are 32 bits wide and are kept as
-two 16-bit halves with a registered carry, so that no wide increment lies in
-one cycle. The register map and the outcome of requests that meet on one
-register are given in the interface specification, section 5.
+``mtsu_regs`` holds the AXI4-Lite slave (``mtsu_axil_slave``), the global
+page and one page per port (``mtsu_regs_port``). The global page is decoded
+by two units on disjoint words: ``mtsu_regs_global`` holds the block, time
+and step registers, and ``mtsu_regs_ref`` holds REF_IRQ_STATUS,
+REF_IRQ_MASK and the reference capture and servo registers of interface
+specification section 5.9. Their read data are ORed, because an unselected
+unit returns zero. The register map and the outcome of requests that meet
+on one register are given in the interface specification, section 5.
+
+The following table lists the ports of ``mtsu_regs`` beyond the bus, the
+configuration structs and the port status.
+
+================== ========= =====================================================
+Port               Direction Meaning
+================== ========= =====================================================
+``step_valid``     out       One-cycle step request to the time-of-day counter
+``step``           out       Step size, from STEP_* or from the servo
+``sw_step``        out       One-cycle pulse with ``step_valid`` of a software step
+``ref_cfg``        out       ``ref_cfg_t``, REF_CTRL, PPS_* and MBX_CTRL
+``cal_start``      out       One-cycle pulse, REF_CTRL.CAL_START written with one
+``cal_abort``      out       One-cycle pulse, CAL_ABORT written with one and
+                             CAL_START with zero
+``mbx``            out       ``mbx_req_t``, commit pulse with offset and number
+``servo_cfg``      out       ``servo_cfg_t``, SERVO_CTRL to SERVO_HOLDOVER
+``servo_step_req`` in        Servo step waiting
+``servo_step``     in        Servo step size, constant while requested
+``servo_step_ack`` out       One-cycle pulse with ``step_valid`` of a servo step
+``servo_rate``     in        Rate word of the servo
+``ref_stat``       in        ``ref_stat_t``, for REF_STATUS, PPS_OFS and PPS_TB
+``ref_evt``        in        ``ref_evt_t``, counted and raised as interrupts
+``servo_stat``     in        ``servo_stat_t``, for SERVO_STATUS, OFS, FREQ and ADJ
+``servo_evt``      in        ``servo_evt_t``, counted and raised as interrupts
+================== ========= =====================================================
+
+Bus slave
+~~~~~~~~~
+
+The write address and write data wait in two-entry FIFOs. A write takes
+effect in the cycle in which both FIFO heads are valid and the response path
+has room, which is the cycle after the later handshake when BREADY keeps up.
+BVALID and BRESP are registers. A response that finds them stalled waits in
+one skid register, so two responses can be held and a third write waits.
+
+A read samples its register in the cycle after the AR handshake, the page
+registers the value at the next edge, and the response register loads it at
+the edge after that, so RVALID rises three cycles after the handshake.
+RVALID, RDATA and RRESP are registers with a four-entry FIFO behind them.
+ARREADY is high while the reads in the pipeline plus those held in the
+response register and FIFO number fewer than five, so the pipeline never
+stalls and one read per cycle is taken while RREADY is high.
+
+Counters and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Event pulses are registered before they count, so a read whose AR handshake
+is in the cycle of an event returns the value before it. Counters are kept as
+two 16-bit halves. The carry into the high half is armed in the event that
+leaves the low half at 0xFFFE, so both halves step on the same edge and a
+read never sees a half-updated count. The registered event sets its status
+bit at the next edge, and ``irq`` is registered from the OR of both masked
+status registers, so an enabled event in cycle e raises ``irq`` from cycle
+e + 3. A set and a clear in one cycle leave the bit set.
+
+SERVO_STEP_CNT and the SERVO_STEP interrupt count ``servo_step_ack``, the
+servo steps that were issued. ``servo_evt.step`` and ``servo_evt.kind`` are
+not used by the register block.
+
+RC registers
+~~~~~~~~~~~~
+
+A read of an RC low word returns the low word of its status in the sample
+cycle and loads the high word of the same cycle into a capture register,
+which the following high-word register returns. Five capture registers
+serve SERVO_OFS, SERVO_FREQ, SERVO_ADJ, PPS_OFS and PPS_TB.
+
+Pulses toward the reference capture unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cal_start`` and ``cal_abort`` are registered and pulse in the cycle after
+the REF_CTRL write takes effect. A write with both bits set starts a
+calibration and gives no ``cal_abort``. Writes of CAL_LOG2 are held to 8 to
+16 before they are stored.
+
+``mbx.commit`` is high in the cycle in which a write of MBX_SEQ takes
+effect, whatever its strobes. ``mbx.offset`` carries MBX_OFS_HI and
+MBX_OFS_LO as they stand in that cycle, which hold every earlier write,
+because one write takes effect per cycle. ``mbx.seq`` carries the value
+being written. The commit path is combinational from the write port to the
+reference capture unit, which registers it.
+
+Steps and rate
+~~~~~~~~~~~~~~
+
+One step register serves software and the servo. A software ISSUE is
+accepted when BUSY is clear and loads the register from STEP_* and NEG. A
+servo request is granted in a cycle in which BUSY is clear and no software
+ISSUE takes effect, and loads the register from ``servo_step``. Either
+raises ``step_valid`` at the next edge, together with ``sw_step`` or
+``servo_step_ack``, and loads the 32-cycle BUSY counter. A servo request
+therefore waits while BUSY is set, loses a tie to a software step and is
+then dropped by the servo on ``sw_step``. The time-of-day counter merges a
+step with a port's zero-size step of the same cycle.
+
+The rate word toward the time-of-day counter is registered from
+``servo_rate`` while SERVO_CTRL.EN is set and from RATE_HI and RATE_LO
+otherwise, so it follows either source one cycle later. RATE writes under the
+servo are stored and read back.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench (``tb_regs``) holds a model of the register map typed
+from the interface specification. It checks every reset value, the
+configuration outputs in reset and after traffic, an access in the first
+cycle after each reset, random reads and writes with random strobes, gaps
+and response stalls, counters against random event pulses, live and RC
+status reads, and a reset in mid-traffic. Directed cases cover an event and
+a read of its counter in one cycle, the counter carry, the interrupt latency
+and W1C of both status registers, the snapshot, the step request and BUSY,
+CAL_LOG2 clamping, the calibration pulses and write-only bits, the mailbox
+commit cycle and offset with an offset write queued behind it, the rate
+under the servo, and the step arbitration: a servo step alone, ISSUE refused
+in a servo step's BUSY, a servo step waiting for BUSY, and a software step
+winning a tie with a waiting servo step when BUSY is clear and in the first
+free cycle.
+
+4.10 Reference capture
+----------------------
+
+``mtsu_ref_capture`` turns PPS pulses and host mailbox commits into offset
+samples for the servo. A PPS edge is sampled on both clock edges, and the
+time-to-digital code both selects the sample that was taken far from the
+transition and refines the edge to a fraction of a cycle. The unit validates
+each pulse against an anchor on the time base, converts an accepted pulse to
+an offset modulo the reference period, and calibrates the code table by code
+density. One instance serves the block.
+
+The unit is split by job. ``mtsu_ref_edge`` holds the synchronizers and the
+time-base history, ``mtsu_ref_stamp`` computes the captured instant,
+``mtsu_ref_cal`` keeps the histogram and the code table, ``mtsu_ref_valid``
+runs the candidate and anchor logic with ``mtsu_ref_deadline`` and
+``mtsu_ref_window`` as its compare pipelines, ``mtsu_ref_convert`` forms the
+offset and ``mtsu_ref_mbx`` checks mailbox commits. The falling-edge sampler
+is the wrapper ``mtsu_sync_neg``.
+
+4.10.1 Ports
+~~~~~~~~~~~~
+
+The following table lists the ports. Event outputs pulse for one cycle.
+
+================= ====== ================== ============================================
+Port              Dir    Type               Meaning
+================= ====== ================== ============================================
+clk               in     logic              Core clock
+rst_n             in     logic              Core reset, active low
+pps_in            in     logic              PPS input, asynchronous
+pps_code_in       in     [CODE_W-1:0]       Time-to-digital code of the last rising edge
+ref_cfg           in     ref_cfg_t          Reference settings (section 5.9 of the
+                                            interface specification)
+period            in     [NS_W-1:0]         Reference period in ns
+cal_start         in     logic              Start or restart a calibration
+cal_abort         in     logic              End a calibration, keep the table
+mbx               in     mbx_req_t          Mailbox commit with offset and number
+tod               in     tod_t              Time-of-day bus
+rate              in     [RATE_W-1:0]       Applied rate word
+pps_smp_valid     out    logic              PPS sample waiting
+pps_smp           out    ref_sample_t       Offset and captured instant C
+pps_smp_ready     in     logic              Servo takes the PPS sample
+mbx_smp_valid     out    logic              Mailbox sample waiting
+mbx_smp           out    ref_sample_t       Committed offset and time base of the commit
+mbx_smp_ready     in     logic              Servo takes the mailbox sample
+stat              out    ref_stat_t         Anchor, calibration state, run, last offset,
+                                            last C, last code
+evt               out    ref_evt_t          Event pulses for the counters and interrupts
+================= ====== ================== ============================================
+
+``ref_sample_t`` and ``mbx_req_t`` are type parameters with defaults in
+``mtsu_pkg``. ``ref_cfg``, ``period``, ``cal_start`` and ``cal_abort`` are
+registered once at the input, so a REF_CTRL write that sets CAL_LOG2 and
+CAL_START together starts a calibration of the new length. ``mbx`` is used
+in the cycle in which it arrives, so the sample carries the time base of the
+cycle in which MBX_SEQ took effect.
+
+4.10.2 Edge capture
+~~~~~~~~~~~~~~~~~~~
+
+``pps_in`` enters ``mtsu_sync`` (two rising-edge stages) and ``mtsu_sync_neg``
+(two falling-edge stages and a rising-edge retiming stage). Both reset high,
+so a pulse that is high when the reset ends is not taken as an edge. A rising
+edge seen by the rising-edge path opens the capture of one PPS edge. The
+time base is delayed by one and two cycles, and each path copies the delayed
+values at its own detection. For a PPS edge before core edge n, the copies
+hold E(n) as follows.
+
+=================== ================================== ==============================
+Path                Detected in the cycle after edge   Copy holding E(n)
+=================== ================================== ==============================
+Rising edge         n + 1                              one cycle delay
+Falling edge        n + 1, for d > T/2                 one cycle delay
+Falling edge        n + 2, for d < T/2                 two cycles delay
+=================== ================================== ==============================
+
+The falling path always reports within the detection cycle of the rising
+path or the one after, so the capture is released two cycles after the
+rising-path detection. The code is sampled in the same cycle, which is at
+least two core edges after the PPS edge, as the interface specification
+requires. The sampling register is a plain register because the code is
+stable by protocol at that time.
+
+The table fraction f(c) selects the path. The falling path is used when
+f(c) is below 1/4 or at least 3/4, and then its early copy for f(c) at least
+3/4 and its late copy below 1/4. The rising path is used otherwise. Each
+selected path samples the input at least a quarter period from its
+transition. When the falling path missed the edge (a pulse shorter than a
+cycle), the rising path is used.
+
+4.10.3 Captured instant
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``mtsu_ref_stamp`` computes C = E(n) - f(c) x R(n) with the product rounded
+to the nearest time-base unit. The table read takes one cycle. The product
+of the 16-bit fraction and the 44-bit rate is formed one multiplier bit per
+cycle in carry-save form, so each cycle holds one row of full adders, and
+the halving of each step is exact because the carry vector carries twice
+its weight. Two cycles add the sum and carry vectors, and three cycles
+subtract the product from E(n), one 24-bit segment each.
+
+R(n) is the ``rate`` input sampled when the capture starts. It leads the
+time base by 28 cycles (section 4.8), so it is the rate applied about 30
+cycles after edge n. A rate change inside that window shifts C by at most
+f(c) times the change, which is 0.35 ps for a change across the whole
+default rate limit, and it is not compensated.
+
+4.10.4 Validation
+~~~~~~~~~~~~~~~~~
+
+Validation runs while PPS_EN is set and no calibration runs, and for one
+cycle more after a calibration ends, in which the anchor is dropped. Every
+time compare uses whole nanoseconds of the time base, modulo 2^48, in a
+pipeline of 24-bit segments (``mtsu_ref_deadline``), except the window checks
+of C, which use all 64 bits.
+
+A rising edge opens a candidate unless a candidate is open. The candidate
+records E of its detection cycle. It becomes a glitch when another rising
+edge arrives or the synchronized input is low before its deadlines pass
+(PPS_GUARD and PPS_MIN_WIDTH after the recorded time). Widths are resolved
+to about two core cycles. When the guard deadline passes, a glitch is
+counted, and any other candidate goes to the decision.
+
+PPS_GUARD values below 64 ns are raised to 64 ns. This covers the capture
+of C (23 cycles) and the decision (9 cycles), so a decision never waits for
+C and never meets another decision.
+
+The decision runs two window checks in parallel, ``|C - X| <= PPS_WINDOW``
+and ``|C - Y| <= PPS_WINDOW``, where Y is the last early candidate plus one
+period.
+Each computes U = C - X + W in the time base and tests 0 <= U <= 2W, over
+seven cycles. The outcome follows section 8.3 of the interface
+specification. The K-th candidate of an early run is accepted and counted as
+an accept and a reanchor, not as early. X and Y are then updated by adding
+the period at bit 16 in two cycles.
+
+A pulse is missing when the time base has passed X + PPS_WINDOW + 33 ns, no
+candidate is open or being decided and the anchor is set. The margin is
+longer than the detection delay, so a pulse whose C lies inside the window
+has always opened its candidate by then, and an on-time candidate whose
+guard time runs past X + PPS_WINDOW is accepted rather than counted missing.
+After a missing pulse X advances by one period.
+
+4.10.5 Offset
+~~~~~~~~~~~~~
+
+An accepted pulse starts ``mtsu_ref_convert``, which takes the time-of-day
+bus of its first cycle m. It forms x = ToD(m) + 5 x 10^9 ns - (E(m) - C)
+from the nanoseconds and fraction alone, because seconds are whole periods
+and the added 5 x 10^9 ns keeps x positive for any guard time without
+changing x modulo the period. A restoring division by the period, one
+quotient bit every two cycles over 34 bits, leaves the remainder r of the
+whole nanoseconds, and the fraction is carried unchanged. The offset is
+r - P when 2r > P, and r otherwise, so a tie gives +P/2. A step between the
+pulse and cycle m gives an offset in the new epoch.
+
+A pulse accepted before PPS_EN is cleared or a calibration starts still
+yields its sample. The accept and reanchor events pulse with the sample, in the cycle in which
+``pps_smp_valid`` rises and ``stat`` shows the new offset and C. The
+conversion takes 76 cycles. Accepted pulses are spaced by at least
+REF_PERIOD - PPS_WINDOW, so the converter is always free for periods of
+10 us or more with a window below half the period. A pulse accepted while
+the converter is busy restarts it, and the earlier pulse yields no sample
+and no accept event. An assertion flags that case.
+
+4.10.6 Calibration
+~~~~~~~~~~~~~~~~~~
+
+The histogram holds 256 counts of 17 bits, two to a word, in a 128-word
+``mtsu_ram_1r1w``. It is not cleared by a sweep. A touched bit per code is
+cleared at the start, and a code reads as zero until its first count, so
+edges are counted from the first cycle of the calibration. Each edge is a
+read in its capture cycle and a write of the updated word in the next, which
+the 16-cycle minimum spacing of calibration edges covers.
+
+After 2^K edges the build sweep reads the codes in order, accumulates H(c),
+and computes (2 H(c) + h(c)) x 2^(15 - K) with a shift of K - 8. The value
+1.0, reached by a code above every count, is held at 0xFFFF. Four fractions
+are packed into each word of a second 128-word RAM, which holds two banks.
+The sweep writes the inactive bank, and the bank select flips in the cycle
+after the last write, together with CAL_DONE and CAL_VALID. A capture reads
+the active bank. Until the first calibration completes since reset the
+table RAM is not read for the result and f(c) = (2c + 1) / 512 is used.
+
+CAL_START during a calibration restarts it, and takes priority over
+CAL_ABORT in the same cycle. CAL_ABORT ends the calibration with the old
+table. A calibration of 2^K edges ends 260 cycles after its last edge.
+
+4.10.7 Mailbox
+~~~~~~~~~~~~~~
+
+A commit is checked in the cycle it arrives. While MBX_CTRL.EN is clear a
+commit is ignored and the reference number is dropped, so the first commit
+after EN is set is accepted. An accepted commit loads the sample register
+with the offset and ``tod.tb`` of that cycle. When a sample is still waiting
+and ``mbx_smp_ready`` is low in that cycle, ``evt.mbx_overwrite`` pulses with
+``evt.mbx_accept``.
+
+4.10.8 Timing
+~~~~~~~~~~~~~
+
+The following table gives the latencies, in core cycles.
+
+================================================ ==================
+Step                                             Cycles
+================================================ ==================
+PPS edge to rising-path detection                1 to 2
+Detection to candidate open and code sample      2
+Candidate open to C                              23
+Decision (window checks) to accept               9
+Conversion                                       76
+Sample valid after the guard time, measured      91 to 92
+Mailbox commit to sample valid and event         1
+Calibration, last edge to CAL_DONE               260
+================================================ ==================
+
+4.10.9 Resets
+~~~~~~~~~~~~~
+
+``rst_n`` clears every register: candidate, anchor, run, histogram touched
+bits, table bank and CAL_VALID, converter and both sample channels. The
+RAM contents are not reset and are never used before they are written. A
+calibration in progress is lost and the ideal table applies after the
+reset. Both sample valids and all events are low during reset.
+
+4.10.10 Implementation results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following table gives synthesis results of the unit alone for ASAP7 at
+the slow corner and a 1.739 ns clock, with ideal clocks and wire loads by
+fan-out.
+
+========================================= ==================
+Quantity                                  Value
+========================================= ==================
+Cells                                     12,268
+Registers                                 3,623
+Area, including two 128x64 register files 2,747 µm²
+Worst setup slack, register to register   +43 ps
+Worst setup slack, layout estimate        +81 ps
+Worst hold slack, fast corner             +3 ps
+========================================= ==================
+
+The only failing path is from ``pps_in`` to the first falling-edge
+synchronizer stage (-30 ps), which the port constraints time as a
+synchronous input with half a cycle of external delay. The input is
+asynchronous and needs a false path. Layout has not been run.
+
+4.10.11 Unit test
+~~~~~~~~~~~~~~~~~
+
+``tb_ref_capture`` drives the time-of-day bus with its own 88-bit time base,
+the 28-cycle rate lead and steps, and a converter model whose code is that
+of the true edge instant. An edge within 150 ps of a clock edge of either
+polarity is moved 200 ps across it at random, which stands for a
+synchronizer that resolved the other way. A model of section 8 of the
+interface specification gives the expected events. The captured instant of
+every sample must lie within one time-base unit of the testbench's own C
+(section 8.1 of the interface specification, ideal or calibrated table),
+its offset must equal exactly the offset that section 8.3 gives for that C,
+and it must lie within 50 ps of the offset of the true instant. The servo
+side is ready three cycles in four. The following table lists the
+scenarios.
+
+========================= =====================================================
+Scenario                  Checks
+========================= =====================================================
+Clean train               6 pulses with 50 ns jitter, the first anchors
+Missing                   One pulse left out, the anchor kept
+Early and glitches        Early pulse at half a period, a 40 ns pulse, two
+                          edges 500 ns apart
+Glitch on time            A 30 ns pulse in place of the pulse, glitch and
+                          missing
+Steps                     Steps of +3 ms and -1 s between pulses, and one
+                          between a pulse and its conversion
+Rate                      +50 ppm rate, edges swept across the cycle
+Near edges                16 pulses within 120 ps of rising and falling edges
+Phase jump                5 us jump, 3 missing, 2 early, then a reanchor
+Enable                    PPS_EN cleared and set, the anchor dropped
+Abort                     Calibration aborted, ideal table kept
+Calibration               Bins of 0.55 to 1.45 LSB, a restart after 300 edges
+                          of a skewed phase, 1,024 edges, then 12 pulses
+Mailbox                   Sequence 5, 6, 8, 9, 9, 10, an overwrite under
+                          backpressure, a commit with EN clear, restart at 3
+Reset in train            Core reset with a candidate open, then a new train
+Reset in calibration      Core reset during counting, ideal table after it
+Commit after reset        A mailbox commit in the first cycle after a reset
+========================= =====================================================
+
+The test passes in both simulators on its listed seed, and on seeds 2 to 12
+in Verilator from a random initial state and 2 to 5 in the four-state
+simulator. On the listed seed the largest offset error against the
+true instant was 4.3 ps in Verilator and 5.4 ps in the four-state simulator,
+with 258 and 233 edges moved.
+
+4.11 Servo
+----------
+
+``mtsu_servo`` runs the loop of the interface specification, section 8.5,
+over the samples of the selected reference. It drives the rate word that the
+register block passes to the time-of-day counter while SERVO_CTRL.EN is set,
+and it requests steps through the register block. Updates come at most once
+per update interval of at least 10 µs, so one small sequential datapath
+serves every update: two three-input adders, one multiplier and a
+sequencer. One instance serves the block. The unit holds four submodules:
+``mtsu_servo_intake`` (sample handshake and working settings),
+``mtsu_servo_add`` (the adder, two instances), ``mtsu_servo_mul`` (the
+multiplier) and ``mtsu_servo_hold`` (the holdover timer).
+
+The following table lists the ports.
+
+=================== ========= =====================================================
+Port                Direction Meaning
+=================== ========= =====================================================
+``clk``             in        Core clock
+``rst_n``           in        Core reset, active low, asynchronous
+``cfg``             in        ``servo_cfg_t`` from the register block
+``nominal``         in        Nominal rate word (``tod_cfg.nominal``)
+``rate_limit``      in        Rate limit in rate-word units (``tod_cfg.rate_limit``)
+``tod``             in        Time-of-day bus, of which only ``tb`` is used
+``pps_smp_valid``   in        PPS sample waiting
+``pps_smp``         in        PPS sample (``ref_sample_t``)
+``pps_smp_ready``   out       Servo takes the PPS sample
+``mbx_smp_valid``   in        Mailbox sample waiting
+``mbx_smp``         in        Mailbox sample (``ref_sample_t``)
+``mbx_smp_ready``   out       Servo takes the mailbox sample
+``sw_step``         in        One-cycle pulse, a software step was issued
+``step_req``        out       Servo step waiting
+``step``            out       Step size (``step_t``), constant while ``step_req``
+``step_ack``        in        One-cycle pulse, the servo step was issued
+``rate``            out       ``nominal`` plus the clamped adjustment
+``stat``            out       ``servo_stat_t``: state, run counts, offset, F, F + P
+``evt``             out       ``servo_evt_t``: update and its kind, events
+=================== ========= =====================================================
+
+4.11.1 Sample intake and settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both ready outputs are one signal. It is high while the sequencer is idle,
+except in reset and until the second rising edge after its release, in the
+cycle after a take, and in a cycle in which a restart after a software step
+is applied. A sample
+of the source not selected is taken and dropped in the cycle of its
+handshake. A sample of the selected source is captured from the port in the
+handshake cycle, and the sequencer starts on it in the next cycle, so that
+no input port drives a wide register enable.
+
+Settings are latched into working registers in every cycle in which the
+sequencer is idle and not starting on a sample, and in every cycle of the
+step wait. ``rate_limit`` is latched with them. SERVO_CTRL.EN and SRC pass
+one input register first. A sample taken in the cycle in which its source is
+deselected or EN is cleared is dropped like a sample of the other source.
+The derived values (three quarters of the interval in time-base units, and
+the negated limit) are registered from the working copy and are valid two
+cycles after a latch, which the sequencer never reads earlier.
+
+4.11.2 Datapath
+~~~~~~~~~~~~~~~
+
+Every sum is formed by ``mtsu_servo_add``, which compresses three 66-bit
+operands and two carry-in bits into carry-save form when loaded and adds the
+two vectors in three 22-bit segments, one per cycle, with the carries
+registered between them. Two instances (x and y) run side by side, so that a
+comparison against a threshold from both sides, or a clamp against both
+limits, takes one operation. An operation takes five cycles: operand load,
+three segment cycles, and a cycle in which the sequencer reads the sums,
+writes the results and picks the next operation. Comparisons test the sign
+of a difference taken one less than the bound, so that "above" needs no zero
+test.
+
+``mtsu_servo_mul`` multiplies an unsigned 48-bit magnitude by an unsigned
+32-bit gain. It adds two partial products per cycle into a carry-save upper
+part with two 3:2 compressors and retires two exact low bits per cycle, so
+it needs 16 cycles and no carry-propagate add. The signed, floored product
+over 2^16 is then formed by one adder operation: the upper part and the
+upper 16 retired bits are added, or for a negative product their complements
+are added with a carry-in of two less a sticky bit from the low 16 retired
+bits. This gives floor(±p / 2^16) exactly for both signs. Products are
+therefore exact, and F, P and the adjustment are the results of section 8.5
+in integer arithmetic, with no rounding other than the specified shifts.
+
+The following table lists the operations of each kind of update, in order.
+Every update starts with the gate (sample time base less the last used one
+less three quarters of the interval, and -O) and the threshold test
+(\|O\| against SERVO_STEP_THRESH from both sides).
+
+================ ==================================================================
+Kind             Operations after gate and threshold
+================ ==================================================================
+Step counted     clamp(F)
+Step taken       O − O1 both ways, multiply by SLOPE_GAIN, floor, F − t, clamp,
+                 \|O\| + 0.5 ns, seconds split against 10^9 and 2 × 10^9
+Rejected         O − prediction against the threshold both ways, then O − last
+                 rejected both ways while an outlier run is open
+PI update        outlier tests as above when enabled, multiply \|O\| by KP, floor,
+                 multiply by KI, floor, F + I, clamp, F + P, clamp
+================ ==================================================================
+
+The following table gives the cycles from the handshake cycle of a sample
+to ``evt.update``, as measured in simulation. Ready is low from the cycle
+after the handshake until the cycle of ``evt.update``, and after a step
+decision until the step is acknowledged.
+
+================ ================
+Decision         Cycles
+================ ================
+Not used (gate)  8 (ready again)
+Step counted     19
+Step taken       62
+Rejected         19 to 24
+PI update        80 to 90
+================ ================
+
+``evt.update`` is high for one cycle per used sample. In that cycle
+``evt.kind`` gives the decision, ``stat.offset`` holds the sample's offset,
+``stat.freq`` the new F and ``stat.adj`` the new clamp(F + P), and
+``evt.outlier`` is high with it for a rejected sample. F and the adjustment
+of a running update are kept in working registers and copied to ``stat``
+together, at the edge that raises ``evt.update``.
+
+4.11.3 Step handshake
+~~~~~~~~~~~~~~~~~~~~~
+
+At the N-th sample of a step run, ``step_req`` rises with ``evt.update``,
+with ``step.neg`` set for a positive offset, ``step.sec`` from 0 to 2 and
+``step.ns`` below 10^9. It stays high with ``step`` constant until
+``step_ack``, and ``evt.step`` pulses in the cycle after the acknowledge.
+The state is STEP_RUN and ``stat.step_wait`` is set while the request waits.
+No sample is taken during the wait, so each sample sees the step applied or
+cancelled. The request is dropped without an acknowledge in the cycle after
+``sw_step``, and within two cycles of SERVO_CTRL.EN falling. The register
+block must not issue a servo step once the request is low. A software step during an update cancels the step
+that the update decides: ``evt.update`` reports the kind "step taken" but no
+request is raised.
+
+4.11.4 Holdover
+~~~~~~~~~~~~~~~
+
+``mtsu_servo_hold`` registers ``tod.tb`` and subtracts the time base at its
+last restart in three segments (fraction, 24 bits, 24 bits), one per cycle,
+then compares the whole nanoseconds elapsed with SERVO_HOLDOVER. The flag is
+masked for five cycles after a restart. The timer restarts when EN is set,
+when SRC changes and when a sample of the selected source is taken, with the
+time base of that cycle. Holdover is entered from TRACK or STEP_RUN with the
+sequencer idle: the adjustment becomes F (P zero), F is kept, the step and
+outlier runs and the prediction are cleared, and ``evt.hold_enter`` pulses.
+The next sample of the selected source is used without the interval test,
+and ``evt.hold_leave`` pulses with its ``evt.update``.
+
+4.11.5 Enable, restart and source change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Setting EN clears F, the adjustment, the runs and the prediction, sets the
+state to TRACK and marks the next sample as a first sample. Clearing EN sets
+the state to OFF with F and the adjustment zero, so ``rate`` returns to
+``nominal``, and takes effect at the next settle cycle (at most one update
+later). ``sw_step`` sets a pending restart, applied when the sequencer is
+idle: the runs and the prediction are cleared and the next sample is used
+without the interval test. F and P are kept, and a state of STEP_RUN
+becomes TRACK. A change of SRC does the same and also restarts the holdover
+timer. It keeps a waiting step request.
+
+4.11.6 Rate word
+~~~~~~~~~~~~~~~~
+
+``nominal`` is registered on entry, and ``rate`` is ``nominal`` plus the
+sign-extended adjustment, added in two 22-bit stages whose halves always
+belong to one adjustment. ``rate`` changes two cycles after ``stat.adj`` and
+three cycles after ``nominal``.
+
+4.11.7 Reset
+~~~~~~~~~~~~
+
+Every register has an asynchronous reset. After reset the state is OFF, the
+working settings hold the reset values of the register map, ``rate`` is
+``RATE_NOMINAL``, no request is raised and both ready outputs are low until
+the second rising edge after the release.
+
+4.11.8 Corner cases
+~~~~~~~~~~~~~~~~~~~
+
+The following table lists how the servo handles corner cases, as section 8
+of the interface specification states them.
+
+======================================== ==========================================
+Case                                     Behaviour
+======================================== ==========================================
+Shift in "F + (−O × KI) >> 16"           The shift applies to the product alone,
+                                         likewise for the slope term
+SERVO_STEP_COUNT or OUTLIER_COUNT of 0,1 The first sample of a run steps, or is
+                                         accepted, at once
+Change of SRC during a step run          The run is cleared, P stays zero until
+                                         the next PI update
+Holdover timer start                     Time base in the cycle the sample is
+                                         taken, not the sample's own time base
+Limit lowered below a held F             Holdover copies F without a new clamp,
+                                         and the counter clamps the rate
+Software step during an update           The update completes and any step it
+                                         decides is cancelled
+Step wait                                Samples wait in the reference capture
+                                         until the acknowledge
+======================================== ==========================================
+
+4.11.9 Implementation results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following table gives synthesis results of the unit alone for ASAP7 at
+the slow corner and a 1.739 ns clock, with ideal clocks.
+
+============================= ===============
+Quantity                      Value
+============================= ===============
+Cells                         8,648
+Registers                     2,380
+Area                          1,521 µm²
+Worst setup slack             +82 ps
+Setup slack, layout estimate  +22 ps
+Worst hold slack (fast)       +31 ps
+============================= ===============

@@ -54,14 +54,15 @@ covers it. Test names refer to ``dv/tests/list.txt`` and unit testbenches to
      - high
      - The validation anchor is held in the time base, which is never
        stepped, and moves after K consistent pulses.
-     - Not built yet. The rule is in the interface specification, section 8.
+     - ``pps_step_between_pulses``, ``pps_reanchor``, ``servo_convergence``
+       (one step of 20 us, then valid updates)
    * - 4
      - Coming out of holdover, a step overwrites the frequency term with the
        slope of the step samples, which is near zero, and a second step
        follows.
      - medium
      - Superseded by case 3.1 below.
-     - Not built yet.
+     - ``servo_step_after_lock``, ``tb_servo``
    * - 5
      - Latency or asymmetry applied only when no start is in flight never
        applies under line-rate traffic, and applied at a gap it makes stamps
@@ -80,7 +81,7 @@ covers it. Test names refer to ``dv/tests/list.txt`` and unit testbenches to
      - After one gap in the mailbox sequence every later write is rejected.
      - medium
      - A rejected number becomes the reference for the next write.
-     - Not built yet. The rule is in the interface specification, section 8.
+     - ``mailbox_sequence``, ``tb_ref_capture``
    * - 8
      - Lane fault recovery took two intervals plus a round, and a slot that
        lost block lock kept marker lock for four more intervals.
@@ -104,7 +105,8 @@ covers it. Test names refer to ``dv/tests/list.txt`` and unit testbenches to
        zero, so the servo never steps.
      - low
      - Offsets are taken modulo the reference period, which is stated.
-     - Not built yet.
+     - ``servo_convergence`` (reference period 1 ms for a 20 us offset),
+       ``servo_interval``
 
 3. Second reading
 =================
@@ -127,13 +129,13 @@ The following table lists the cases of the second reading of the fixed plan.
      - high
      - At a step the frequency term is replaced by the slope less the applied
        rate adjustment.
-     - Not built yet. Rule in the interface specification, section 8.
+     - ``servo_step_after_lock``, ``tb_servo``
    * - 3.2
      - With the selected reference dead, a change of source waits for a
        sample of the dead source and never applies.
      - medium
      - Servo settings apply whenever the servo is idle, holdover included.
-     - Not built yet. Rule in the interface specification, section 8.
+     - ``servo_source_switch``, ``tb_servo``
    * - 3.3
      - One bit error in one alignment marker makes a mixed round, a port
        fault and a lost marker interval of frames.
@@ -160,4 +162,4 @@ The following table lists the cases of the second reading of the fixed plan.
        synchronizer with fixed delay.
      - medium
      - Sample on both edges and let the TDC code select the sample.
-     - Not built yet. Rule in the interface specification, section 8.
+     - ``pps_near_edge``, ``tb_ref_capture``

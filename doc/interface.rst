@@ -375,7 +375,9 @@ interrupt is raised. Until then captures use the old table. A write of
 CAL_START during a calibration discards the partial histogram and starts
 again, and a write of one to REF_CTRL.CAL_ABORT ends it with the old table
 kept. PPS validation is suspended while a calibration runs (no pulse is
-accepted, missing, early or a glitch) and the anchor is cleared when it ends.
+accepted, missing, early or a glitch). REF_STATUS.ANCHORED keeps its value
+during the calibration, and the anchor is cleared when it ends. CAL_DONE
+follows the last counted edge within 300 core cycles.
 
 8.3 PPS validation
 ------------------
@@ -388,23 +390,28 @@ moves neither. Each rising edge is first checked for a glitch.
 
 * A rising edge opens a candidate pulse unless it falls within the guard
   time of the previous candidate. The candidate is decided PPS_GUARD ns after
-  its rising edge, and PPS_GUARD must be at least PPS_MIN_WIDTH.
+  its rising edge, and PPS_GUARD must be at least PPS_MIN_WIDTH. Values of
+  PPS_GUARD below 64 ns act as 64 ns, which covers the computation of C.
 * The candidate is a glitch if ``pps_in`` fell within PPS_MIN_WIDTH ns of its
   rising edge, or if another rising edge came within PPS_GUARD ns. A glitch
   is counted (GLITCH_CNT), raises the GLITCH interrupt and yields nothing.
 * With no anchor, the first candidate that is not a glitch becomes the
   anchor and is accepted.
-* A candidate with |C - X| <= PPS_WINDOW ns is on time. It is accepted and
+* A candidate with \|C - X\| <= PPS_WINDOW ns is on time. It is accepted and
   becomes the anchor.
-* When the time base passes X + PPS_WINDOW with no on-time candidate, the
-  pulse is missing. MISSING_CNT counts, the MISSING interrupt is raised and X
-  advances by one period, with the anchor kept.
+* When the time base passes X + PPS_WINDOW + 33 ns with no on-time
+  candidate accepted and no candidate still open, the pulse is missing.
+  MISSING_CNT counts, the MISSING interrupt is raised and X advances by one
+  period, with the anchor kept. A candidate whose C lies in the window but
+  whose guard time ends after X + PPS_WINDOW is therefore decided as on
+  time, not as missing and early.
 * Any other candidate is early. It is counted (EARLY_CNT), raises the EARLY
   interrupt and yields no offset.
 * Early candidates that follow one another at one period, each within
   PPS_WINDOW of the previous one plus REF_PERIOD, form a run. The K-th
   candidate of a run, K being PPS_REANCHOR (2 to 15), becomes the anchor and
-  is accepted, and REANCHOR_CNT counts. An accepted pulse ends any run.
+  is accepted, and REANCHOR_CNT counts. That candidate counts as accepted
+  and as a re-anchor, not as early. An accepted pulse ends any run.
 
 An accepted pulse counts ACCEPT_CNT, raises the ACCEPT interrupt and yields
 the offset
@@ -412,7 +419,11 @@ the offset
   O = ToD(C) - T
 
 where T is the nearest whole multiple of REF_PERIOD (in nanoseconds) to the
-captured time of day ToD(C). The offset is therefore taken modulo the
+captured time of day ToD(C), the earlier one when ToD(C) lies exactly half
+a period between two, so such an offset is +REF_PERIOD / 2. The ACCEPT and
+REANCHOR events and the sample appear together, about 91 core cycles after
+the guard time ends, and accepted pulses must be at least 76 core cycles
+apart. The offset is therefore taken modulo the
 reference period, and the period must be more than twice the largest offset
 to be corrected (at least 100 us for a 20 us offset). REF_PERIOD must divide
 10^9. The default of 10^9 ns works as well as the short periods used in
@@ -428,7 +439,8 @@ takes effect. Writes take effect in the order of their handshakes (section
 5.1), so a host that issues the three writes in order needs no wait between
 them. A commit is accepted when MBX_CTRL.EN is set and the number is one more
 (modulo 2^16) than the number of the previous commit, or when it is the first
-commit since the core reset or since EN was set. Any other number (a repeat
+commit since the core reset or since EN was set. A write of MBX_SEQ while EN
+is clear is ignored and not counted. Any other number (a repeat
 or a gap) is rejected, counted in MBX_REJECT_CNT and raises MBX_REJECT.
 Accepted or rejected, the number becomes the reference for the next commit,
 so after a gap the host's next write in sequence is accepted again.
@@ -454,14 +466,18 @@ enabled, left holdover, changed source or saw a software step, or when its
 time base is at least three quarters of SERVO_INTERVAL past that of the last
 used sample. Other samples are discarded, so the servo updates at most once
 per update interval. SERVO_INTERVAL ranges from 10,000 ns to 4,000,000,000
-ns and should equal the reference period or a multiple of it.
+ns and should equal the sample period of the source. The three-quarter rule
+absorbs jitter of the samples, and with SERVO_INTERVAL set to k sample
+periods (k of 2 or more) it uses every ceil(3k / 4)-th sample, not every
+k-th, so the gains and SERVO_SLOPE_GAIN would be off by that ratio.
+Software that wants fewer updates lengthens the reference period instead.
 
 Each update takes one offset O (nanoseconds with 16 fraction bits) and, in
 this order, does exactly one of step counting, outlier rejection or a PI
 update. The terms below are signed rate-word units (ns per core cycle with
 40 fraction bits), and >> is an arithmetic shift right.
 
-1. Step counting. If |O| exceeds SERVO_STEP_THRESH ns, the sample counts
+1. Step counting. If \|O\| exceeds SERVO_STEP_THRESH ns, the sample counts
    toward a step. The first such sample of a run sets P to zero, so the
    applied adjustment stays at F while the run lasts, and records O1 = O.
    At the N-th consecutive such sample (N = SERVO_STEP_COUNT, 2 to 15) the
@@ -469,20 +485,24 @@ update. The terms below are signed rate-word units (ns per core cycle with
    ties away from zero, and replaces the frequency term by the slope of the
    run less the adjustment applied during it:
 
-     F = clamp(F - ((O - O1) x SERVO_SLOPE_GAIN) >> 16)
+     F = clamp(F - (((O - O1) x SERVO_SLOPE_GAIN) >> 16))
 
    The run count is then cleared and the prediction set to zero. Software
    sets SERVO_SLOPE_GAIN to 2^40 / ((N - 1) x interval in core cycles). A
    sample at or below the threshold ends a run without a step.
 2. Outlier rejection. Otherwise, while SERVO_OUTLIER_THRESH is nonzero and a
-   prediction exists, a sample with |O - prediction| above it is rejected,
+   prediction exists, a sample with \|O - prediction\| above it is rejected,
    counted in SERVO_OUTLIER_CNT and leaves the loop unchanged. Consecutive
    rejected samples that each lie within the threshold of the previous one
    form a run, and the M-th sample of a run (M = SERVO_OUTLIER_COUNT, 2 to
    15) is accepted instead. There is no prediction after enable, holdover,
    a source change or a software step.
 3. PI update. An accepted sample sets P = (-O x SERVO_KP) >> 16 and
-   F = clamp(F + (-O x SERVO_KI) >> 16), and becomes the prediction.
+   F = clamp(F + ((-O x SERVO_KI) >> 16)), and becomes the prediction.
+   The shift applies to the product alone.
+
+SERVO_STEP_COUNT and SERVO_OUTLIER_COUNT values of 0 and 1 act as 1, so the
+first sample over the threshold steps and the first outlier is accepted.
 
 clamp limits a value to plus or minus RATE_LIMIT. The applied rate is
 NOMINAL + clamp(F + P), so the clock slews no faster than the rate limit.
@@ -499,8 +519,12 @@ run is cleared, SERVO_HOLD_CNT counts and the HOLD_ENTER interrupt is
 raised. The next sample of the selected source leaves holdover (HOLD_LEAVE)
 and is used as a first sample. Servo settings, SRC included, are taken
 whenever the servo datapath is idle, holdover included, so a dead source can
-be replaced at once and the new source's next sample ends holdover. A change
-of SRC outside holdover restarts the holdover timer.
+be replaced at once and the new source's next sample ends holdover. The
+holdover timer restarts in the cycle in which the servo takes a sample of
+the selected source, and when EN is set or SRC changes. A change of SRC also
+clears a step run in progress. When RATE_LIMIT is lowered, F and the
+adjustment are clamped to the new limit at the next PI update or step, and
+until then the time-of-day counter's own clamp bounds the applied rate.
 
 8.7 Steps and rate writes under the servo
 -----------------------------------------
@@ -510,7 +534,10 @@ A servo step is a step of the time of day like a software step (section
 the same 32 cycles, so a software ISSUE in that time is refused with SLVERR.
 A software step that takes effect while a servo step waits cancels the servo
 step, and every software step restarts the servo as described above (no
-prediction, no step run, next sample used). A servo step in the cycle in
+prediction, no step run, next sample used), with F and P kept. A software
+step that arrives during an update lets the update complete and cancels any
+step it decides. While a servo step waits, the servo takes no sample, and
+the reference capture holds its samples until the step is issued. A servo step in the cycle in
 which a port requests a zero-size step shares one step and advances the
 epoch once. The servo steps only by whole nanoseconds. Writes of RATE_LO and
 RATE_HI while the servo is enabled are stored and read back and take effect

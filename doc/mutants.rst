@@ -125,6 +125,29 @@ The first failure of 20 kills was an error from a testbench check, of 4 a
 concurrent assertion in the RTL, and of 3 a ``$fatal`` from a testbench
 check. No kill came from a watchdog, and no mutant timed out.
 
+2.1 Second draw
+---------------
+
+When the reference capture unit and the servo joined the design, a second
+draw added eight rows for them (m31 to m38) with
+``draw.py --add --count 4 --units mtsu_servo mtsu_ref_``, two control and two
+datapath lines in each unit. Their unit tests are ``ref_capture`` and
+``servo``. The following table gives the counts of their first run, with
+``run.py --only m31 .. m38``.
+
+============= ======= ======== ======== ====== ========
+Unit test     Control Datapath Mutants  Killed Survived
+============= ======= ======== ======== ====== ========
+ref_capture   2       2        4        4      0
+servo         2       2        4        4      0
+============= ======= ======== ======== ====== ========
+
+The first failure of six of these eight was an error from a testbench
+check against the model or the specification, and of two (m31, m37) a
+concurrent assertion in the RTL. Row m15 left the table, because the tracker's pipelining
+changed its line (``freq_cy_q <= 1'b0``), whose text now stands at three
+places in the file. The table therefore holds 37 rows.
+
 3. Survivors
 ============
 

@@ -11,14 +11,14 @@ ignored, and AWPROT and ARPROT are not checked.
 The slave accepts the write address and the write data in either order or
 in the same cycle. It takes one read and one write per cycle when the
 response channels are ready, and it holds BVALID, BRESP, RVALID, RDATA and
-RRESP stable while BREADY or RREADY is low. Its timing is given in the
-following table.
+RRESP stable while BREADY or RREADY is low. These five outputs are driven
+directly from registers. Its timing is given in the following table.
 
 =============================== ===================================================
 Item                            Value
 =============================== ===================================================
 Write buffering                 2 addresses, 2 data words, 2 responses
-Read buffering                  4 reads in flight including the response buffer
+Read buffering                  5 reads in flight including the response buffer
 Write takes effect              Core edge ending the cycle after the later of the
                                 AW and W handshakes, or later while 2 write
                                 responses wait for BREADY
@@ -52,8 +52,8 @@ LANE_LOCK                       Crosses to each lane clock by handshake and appl
 MARKER_n, MARKER_INTERVAL       At the next block checked by marker lock
 TRK_LOOP, TRK_SETTLE            At the next tracker update
 RATE_HI, NOMINAL_HI, RATE_LIMIT At the next core edge of the time-of-day counter
-REF_PERIOD, PPS_WIDTH,          At the next PPS tick
-DELAY_STEP
+REF_PERIOD, PPS_WIDTH,          At the next PPS tick of the output. The reference
+DELAY_STEP                      capture takes REF_PERIOD at once.
 PORT_CTRL, MAX_LEN              At the next frame boundary of the port
 LATENCY, ASYM                   In the stamp conversion stage together with a step
                                 of size zero, so stamps that use the new value
@@ -235,6 +235,16 @@ the cycle of the pulse, which covers the time the time-of-day counter
 takes to apply a step, and a write of ISSUE while it is set is refused with
 SLVERR and changes nothing. ISSUE reads as zero.
 
+The servo requests its steps from the same step logic (section 8.7). A
+waiting servo step is issued in the first cycle in which BUSY is clear and
+no software step takes effect. Its ``step_valid`` pulse follows in the next
+cycle, and it sets BUSY for the same 32 cycles as a software step, so a
+software ISSUE in that time is refused with SLVERR. A software step that
+takes effect in the cycle in which a servo step would be issued is issued
+instead, and the servo step is cancelled. SERVO_STEP_CNT and the SERVO_STEP
+interrupt count servo steps when they are issued, so a cancelled servo step
+is not counted.
+
 5.7 Concurrent requests
 -----------------------
 
@@ -264,6 +274,10 @@ Access in the first cycle in which the ready      Accepted in that cycle. It see
 signals can be high after the core reset          and a write takes effect normally.
 Reads of SNAP_NS from two requests in flight      Each read captures its own cycle, and the later
                                                   capture overwrites the earlier one.
+Write of ISSUE taking effect in the first cycle   The software step is issued and the servo step
+in which a waiting servo step could be issued     is cancelled.
+Reads of an RC low word and its high word         The high word returns the copy captured by the
+                                                  latest read of the low word.
 ================================================= ==============================================
 
 Software that needs a write to be in effect before a read waits for the

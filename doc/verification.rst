@@ -25,6 +25,7 @@ Stream sink              ``mtsu_tb_axis_sink.sv``   TREADY patterns, beat captur
 Register master          ``mtsu_tb_axil.sv``        AXI4-Lite reads and writes
 Scoreboard               ``mtsu_tb_pkg.sv``         Frames, TKEEP, TLAST, TUSER, stamps, order
 Tests                    ``mtsu_tb_tests.svh``      Test bodies, selected by ``+TEST``
+Cover points             ``mtsu_tb_cover.sv``       Covergroups of the test plan (section 5)
 Design hooks             ``tb_hooks.svh``           Paths of the RAM wrappers for parity injection
 ======================== ========================== ===============================================
 
@@ -33,12 +34,30 @@ Design hooks             ``tb_hooks.svh``           Paths of the RAM wrappers fo
 
 The core clock runs at 575 MHz with edge n placed at n x 1000/575 ns, so the
 time of every core edge is known exactly. Each lane clock runs at
-402.83203125 MHz x (1 + ppm) with its own phase. Edges are placed at absolute
-times (phase + c x period), so rounding to the 1 fs time precision never
-accumulates. Word c of a lane is driven at the falling edge before rising
-edge c, and ``lane_valid`` is low while the model marks the lane as down. A
-stopped lane clock holds low while its words are still drawn, so the lane
+402.83203125 MHz x (1 + ppm) with its own phase. The model gives the absolute
+time of every rising edge, and the PMA driver places the edge there, so
+rounding to the 1 fs time precision never accumulates. Word c of a lane is
+driven at the falling edge before rising edge c, midway between rising edges
+c - 1 and c, and ``lane_valid`` is low while the model marks the lane as down.
+A stopped lane clock holds low while its words are still drawn, so the lane
 resumes at the phase that its transmitter kept.
+
+The model can add two kinds of noise to every lane clock. Edge jitter is
+Gaussian and independent for every edge of every lane, drawn from a hash of
+the seed, the lane and the edge number, so any edge can be recomputed. The
+frequency wander is shared by the four lanes of a port, as the Melfi-TSU
+Interface Specification requires (section 2.2). It moves the offset of the port from
+its set value toward zero and back along a raised cosine, so the frequency
+stays between the set offset and zero, inside the +/-100 ppm range. The edge
+time of lane cycle c is
+
+  t(c) = phase + c x period + s x A/2 x P0 x (c - sin(2 pi c / N) x N / (2 pi)) + j(c)
+
+where P0 is the nominal lane period, A the wander in ppm peak to peak (times
+10^-6), N the wander period in lane cycles, s the sign of the set offset (+1
+at zero), and j(c) the jitter. The wire time of bit j of word c is t(c) plus
+j unit intervals, the unit interval being the local period without jitter
+over 64. Jitter and wander are zero unless a test sets them.
 
 1.2 Sampling
 ------------
@@ -72,6 +91,10 @@ ASSIGN         1         Random PCS-to-physical lane assignment (0 keeps lane k 
 DELAYS         0         Unequal physical lane delays of 0 to 16 ns
 STAMPS         10000     Stamps measured by the accuracy tests
 EXTRA          0         Skew beyond the deskew depth in the deskew limit test
+JITTER         3         Lane clock edge jitter in ps rms, stamp accuracy tests only
+WANDER         50        Lane clock wander in ppm peak to peak, stamp accuracy tests
+                         only
+WANDER_US      100       Period of the wander in us
 SMALL          0         Minimum-size frames in the buffer-full test
 WATCHDOG       600000    Core cycles after which a test fails as hung
 ============== ========= =========================================================
@@ -102,7 +125,8 @@ Each PCS lane is delayed by its skew in PCS-lane bits and placed in one slot
 of one physical lane, and the five slots of a physical lane are interleaved
 bit by bit. Serial bit n of physical lane l carries bit n div 5 - skew of the
 PCS lane in slot n mod 5. Bit j of word c of that lane crosses the PMA at
-phase(l) + (64c + j) x period / 64.
+the lane's edge time t(c) plus j unit intervals (section 1.1), which is
+phase(l) + (64c + j) x period / 64 when the clock carries no noise.
 
 2.2 Injected faults
 -------------------
@@ -168,11 +192,19 @@ The falling edge uses the PPS width as the offset.
 2.4 Servo reference
 -------------------
 
-``mtsu_servo_init`` and ``mtsu_servo_sample`` hold a double-precision servo
-(step after N consecutive offsets above the threshold, then PI under the
-rate limit) that takes one offset per update and returns the step and the
-rate adjustment. The servo is not built in this release, and no test uses
-this reference yet.
+``mtsu_model_servo.c`` runs the servo loop of the interface specification
+(sections 8.5 to 8.7) in double precision: step counting with the frequency
+replacement, outlier runs, the PI update, the clamp to the rate limit, step
+rounding with ties away from zero, interval gating, holdover and the restart
+after a software step or a change of source. The arithmetic shifts of the
+loop description are applied as floor(), so the model and a correct design
+differ only by the rounding of the products. Every used sample queues the
+model's result, and ``mtsu_servo_model_check`` compares the next update of
+the design with it: the decision must be equal, the frequency term and the
+adjustment within 2^-30 ns per core cycle, the offset equal and the step
+within 1 ns. The same file keeps a reference clock (phase, frequency offset
+in ppm and uniform noise) from which the tests compute true offsets and the
+true time error of the time of day.
 
 2.5 Model self-check
 --------------------
@@ -220,6 +252,18 @@ Time base start            At the first snapshot after a core reset the time bas
 Unmatched frames           A frame that matches no frame sent is delivered only inside a
                            test's slip window, or with err where no window is set
 Watchdog                   A test still running after the cycle limit fails
+Time-of-day monitor        On every core cycle after the time base starts, the time base
+                           and, within an epoch, the time of day advance by the nominal
+                           rate plus or minus the rate limit (64 cycles of grace after a
+                           setting changes), and the time of day keeps its offset to the
+                           time base within 2^-16 ns. An epoch moves by one, and a step
+                           of nonzero size must equal the next commanded software or
+                           servo step within 2^-16 ns and land within 4,000 cycles of
+                           its command
+Servo updates              Every update of the servo in every test, against the model fed
+                           with the samples the servo took and the settings at its
+                           configuration port (bound of section 8.8), and holdover entry
+                           within 64 cycles of the model's
 ========================== ==============================================================
 
 4. Tests
@@ -233,18 +277,24 @@ The tests are listed in ``dv/tests/list.txt`` as
 Test                    Stimulus and checks                                              Figure or target
 ======================= ================================================================ ==================================
 smoke                   One port, 300 frames of 64 to 256 bytes                          Frames end to end
-end_to_end              1, 2 and 4 ports, skew up to 64 blocks, lane clocks at 100 ppm,  Every byte checked
+end_to_end              1 to 4 ports, skew up to 64 blocks, lane clocks at 100 ppm,      Every byte checked
                         random TREADY, random sizes to 1518 bytes and directed sizes
-                        around 8- and 32-byte boundaries, back to back
-stamp_accuracy          Two ports at +100 and -100 ppm, skew up to 64 blocks, 10,000     99.9 % within 400 ps, no valid
-                        stamps after 65,536 settling cycles                              stamp beyond 800 ps
+                        around 8- and 32-byte boundaries, back to back. One port also
+                        at a deskew depth of 17 blocks
+stamp_accuracy          Two ports at +100 and -100 ppm, skew up to 64 blocks, 3 ps rms   99.9 % within 400 ps, no valid
+                        edge jitter and 50 ppm of wander over 100 us on every lane       stamp beyond 800 ps
+                        clock, 10,000 stamps after 65,536 settling cycles
 throughput              Back-to-back 64-byte frames on every port, TREADY low one cycle  Mpps per port, no drop
-                        in four
+                        in four, at 2 and 3 ports
 lane_fault_recovery     Physical lane 1 of port 0 down for 1,000 blocks, also at         Valid stamps within two marker
                         +100 ppm                                                         intervals of the lane's return
-deskew_limit            Skew of exactly the deskew depth (no port fault), then a         Port faults counted, realignment
-                        retrain of physical lane 1 at depth plus 5 blocks (fault) and
-                        a second retrain back at the depth, at depths 16, 64 and 128
+deskew_limit            Skew of exactly the deskew depth (no port fault), then a         Port faults counted. After the
+                        retrain of physical lane 1 at depth plus 5 blocks (fault) and    return, realignment and valid
+                        a second retrain back at the depth, at depths 16, 17, 64, 100    stamps within two marker
+                        and 128. After the second retrain the port must read not         intervals of the lane's return
+                        aligned and then aligned, and from the first valid stamp on no
+                        frame may be lost or stamped invalid and no port fault may
+                        follow for four marker intervals
 block_slip              PCS lane 5 slips by 5 whole blocks while aligned, within the     Unmatched frames only up to the
                         deskew depth, so block lock holds. A port fault must be counted  slipped lane's marker position,
                         at the lane's next marker position, and after realignment every  then a fault and recovery
@@ -260,7 +310,7 @@ max_len                 MAX_LEN of 200 bytes, frames up to 400 bytes            
 parity_deskew           Parity errors in a deskew bank                                   PERR_CNT, err on touched frames
 parity_frame            Parity errors in the frame buffer while TREADY is low            PERR_CNT, err on touched frames
 lane_assign             Random lane assignments with physical lane delays of 0 to        Accuracy over 3,000 stamps
-                        16 ns, two seeds
+                        16 ns, two seeds, lane clock noise as in stamp_accuracy
 lane_reset_earliest     Lane reset of the physical lane holding the earliest PCS lane    No valid stamp beyond 800 ps
 marker_parity           Parity errors in the deskew bank holding a marker round          No valid stamp beyond 800 ps
 time_step               Four steps (+12,345 ns, -7 s 500 ns, +1 s 999,999,999 ns,        Stamps correct in their epoch
@@ -269,6 +319,9 @@ seconds_rollover        Step to 4 us before a second boundary under traffic     
 start_after_marker      Starts in the deepest-skewed lane in the round after a marker    Stamps and frames
 relock_ppm              Lane reset and relock at +100 ppm                                Recovery of valid stamps
 latency_change          LATENCY and ASYM written under back-to-back traffic              Cycles to the epoch change, order
+stamp_degraded          TRK_LOOP.RESID_THRESH set to zero for 30 us under traffic after  Only degraded stamps, all within
+                        settling, with the gains kept, then restored                     800 ps and 99.9 % within 400 ps,
+                                                                                         TRK_DEGRADED, valid stamps resume
 reset_core              Core reset in mid-traffic, a write and then a read presented in  First access in the cycle that
                         reset. Each must be accepted in the cycle that opens at the      opens 1.5 cycles after a release
                         second rising edge after a release at a falling edge, the write  at a falling edge, reset value,
@@ -280,40 +333,166 @@ pps_default_period      Step to 3 us before a tick with the 1 s period          
                                                                                          the model gives
 ======================= ================================================================ ==================================
 
+4.1 Reference capture tests
+---------------------------
+
+The reference capture tests run one port with its lanes running and the port
+disabled. Each pulse comes from ``mtsu_tb_pps`` (instance ``u_pps``), which
+drives ``pps_in`` and ``pps_code_in``. A true edge within 30 ps of a rising
+or falling core edge is moved to a random side of that edge on ``pps_in``,
+while the code is that of the true edge. The code reads a random wrong value
+from the true edge until a random instant before the second rising core edge
+after it. The model (``mtsu_model_ref.c``) decides every candidate, missing
+pulse, run and calibration from the true edges, and gives the capture C =
+E(n) - f(c) x R(n) with the table in force and the offset of the true
+instant. Every check reads REF_IRQ_STATUS (and clears it), the level of
+``irq``, the nine counters, REF_STATUS, PPS_OFS and PPS_TB against the model,
+at an instant where no decision is due. PPS_OFS and PPS_TB must be within 1
+ps of the model's capture with the same table, and within 50 ps of the true
+instant whenever the table fits the converter. The model holds the missing
+decision while a candidate inside the window is still within its guard time,
+so a valid pulse late in the window is accepted.
+
+The following table lists the tests.
+
+======================= ================================================================ ==================================
+Test                    Stimulus and checks                                              Figure or target
+======================= ================================================================ ==================================
+pps_train               16 pulses at a 20 us period, a random offset within 5 us,        Every pulse accepted, offset
+                        3 ns of jitter and a drift of 0.37 ns per pulse                  within 50 ps of the true instant
+pps_missing_then_early  Three pulses, one missing, then one 6 us early and the on-time   MISSING once, EARLY once with no
+                        pulse 6 us after it, then one more. Then three missing in a      offset, both later pulses
+                        row and one on time                                              accepted, MISSING three times
+pps_window_edges        Pulses 1.9 us late and early with a 2 us window and a 1 us       Both within the window accepted
+                        guard, then 2.1 us late and early, then a 50 ns pulse 1.5 us     with no MISSING, both outside
+                        late                                                             EARLY and MISSING, the narrow one
+                                                                                         GLITCH and MISSING
+pps_glitch              A 50 ns pulse on time, a second edge 600 ns into the 1 us        GLITCH each time, MISSING for the
+                        guard, a 30 ns pulse between ticks, two overlapping pulses       two on-time glitches, the merged
+                        merged into one, and a second edge 1.5 us after an accepted one  pulse accepted, the late edge early
+pps_reanchor            The phase moves 7 us late with K = 3, then moves 6 us early,     REANCHOR on the third pulse of
+                        then 3 us late after one pulse so the run starts again, then     each run, run count in REF_STATUS,
+                        PPS_EN cleared and set                                           new anchor after PPS_EN
+pps_step_between_pulses Steps of +3,250 ns, +1 s 777 ns and -5,000 ns between pulses,    No MISSING or EARLY, offsets in
+                        and +1,111 ns within the 2 us guard after an edge                the new epoch, wrap at P / 2
+pps_near_edge           48 pulses at 10 us, 32 phases across the core period and 16      No capture a core cycle off, every
+                        within 1 to 19 ps of a rising or falling core edge               offset within 50 ps
+tdc_calibration         Converter with DNL up to 0.5 bin and 4 missing codes. Captures   Ideal table until CAL_DONE,
+                        with the ideal table, a calibration restarted after 1,000        CAL_BUSY after 4,095 edges,
+                        biased edges, 4,096 edges from a source 16.618 core cycles       CAL_DONE within 2,048 cycles of
+                        apart, 24 captures, CAL_START with CAL_ABORT, an abort after     the last edge, offsets within
+                        500 edges, and CAL_LOG2 3                                        50 ps after it, table kept on
+                                                                                         abort, 256 edges at CAL_LOG2 3
+mailbox_sequence        Commits 5, 6, 8, 9, 9, 10, 65535, 0, then EN cleared and set     MBX_ACCEPT and MBX_REJECT per
+                        and 3, 4, 4. The servo, enabled with zero gains, shows the       commit, no overwrite, the servo
+                        offset of each accepted commit                                   shows each accepted offset
+mailbox_overwrite       Three commits back to back on the register port to the servo     MBX_OVERWRITE_CNT 1, one update
+                        on the mailbox source with small gains                           with the first offset, MBX_ACCEPT
+                                                                                         the only interrupt
+ref_reset               Core reset during an undecided pulse with a read presented in    Reset values, first access in the
+                        reset, and during a calibration with a write presented in        cycle 1.5 cycles after the
+                        reset and edges running on                                       release, ideal table after reset
+pps_default_period_in   Default 1 s period and window. Step to 40 us before a second,    Offsets -1,234.5 ns and
+                        a pulse 1,234.5 ns before it, PPS_EN cleared and set, a pulse    +777.25 ns, then EARLY
+                        777.25 ns after it, then one 30 us later
+======================= ================================================================ ==================================
+
+4.2 Servo tests
+---------------
+
+The servo tests run one port with the port disabled, except
+``servo_step_traffic``. Every update of the servo is checked against the
+model (section 2.4), and the time-of-day monitor of section 3 runs in every
+test. The following table lists them.
+
+====================== ================================================================ ==================================
+Test                   Stimulus and checks                                              Figure or target
+====================== ================================================================ ==================================
+servo (unit)           ``mtsu_servo`` alone with the time base driven with jumps,       Every update against the model,
+                       about 460 updates at intervals of 10 us, 1 ms and 4 s, N and M   step amounts exact
+                       at 2 and 15, single outliers and agreeing runs, gating at
+                       exactly three quarters of the interval, clamps at a small rate
+                       limit, step rounding ties, holdover entry and exit, a source
+                       change in holdover and outside it, software steps in a step
+                       run and while a servo step waits, step_ack delayed up to 40
+                       cycles, core resets mid-loop, two seeds
+servo_convergence      PPS reference 20 us behind and 50 ppm slow, 2 ns uniform noise,  One step, error held under 5 ns
+                       1 ms period and interval, 1 us threshold, N of 3, kp 0.5,        within 20 updates
+                       ki 0.1, 26 updates after the step
+servo_step_after_lock  Locked at 50 ppm (400 us period and interval), then the          One more step, F within 2 ppm,
+                       reference phase moves by 20 us                                   error under 5 ns
+servo_source_switch    PPS stops, holdover, SERVO_CTRL.SRC set to the mailbox           First mailbox sample leaves
+                                                                                        holdover, HOLD_CNT, interrupts
+servo_holdover         PPS stops for 2.7 ms at -30 ppm, then returns                    SERVO_FREQ frozen, drift as the
+                                                                                        model's F predicts within 1 ns
+servo_outlier          Mailbox loop, three single outliers, then a real 300 ns phase    Three rejected, the run accepted
+                       move (M of 3)                                                    at its third, OUTLIER_CNT
+servo_step_traffic     Two ports at near line rate, a 20 us mailbox step with N of 2    Stamps correct in their epoch
+servo_reset            Core reset mid-loop, a read presented in reset                   First access 1.5 cycles after the
+                                                                                        release, reset values, loop again
+servo_interval         Mailbox loop at 10 us and at 200 us                              Error under 5 ns in the second half
+====================== ================================================================ ==================================
+
 5. Cover points
 ===============
 
-The following cover points are counted by the scoreboard and the tests.
-At the end of every test the scoreboard prints one line
-``cover <point>: <count>`` for each point that it counts, summed over the
-ports. A point made of bins (PCS lanes, terminate types, last-beat sizes)
-prints the count of its least-hit bin followed by the number of bins
-reached, so it counts only once every bin is hit in one test. Frame points
-count frames delivered whole and without ``err``. A start after terminate
-has its start block directly after a terminate block in the stream with
-markers removed, and a start in a marker gap lies in the round after a
-marker round. The stamp points count stamps that are not invalid and lie
-within 5 ns of the model, in an epoch other than that of the port's
-previous stamp, or in the same epoch with other seconds.
+The cover points are covergroups in ``mtsu_tb_cover.sv``, which ``tb_top``
+instantiates beside the design. Each covergroup is sampled from what the
+design shows at its ports, or from the scoreboard where only the model knows
+the answer. ``make coverage`` reads the bins from Verilator's coverage data
+of the passing top-level runs, and a point is hit when every bin under its
+covergroup path is hit at least once over all those runs.
 
-============================ ==============================================================
-Cover point                  Where it is reached
-============================ ==============================================================
-Start on each PCS lane       Random gaps in every traffic test
-Each terminate type          Frame lengths of every residue mod 8 (end_to_end)
-Last beat of 1 to 32 bytes   Frame lengths of every residue mod 32 (end_to_end)
-Start after terminate        Gap of zero (end_to_end, throughput, latency_change)
-Start in a marker gap        start_after_marker
-Cancelled frame              start_then_error, fault_after_start
-Dropped frame                buffer_full, frames_65
-Truncated frame              max_len
-Parity error on a frame      parity_deskew, parity_frame
-Stamp in a new epoch         time_step, latency_change
-Stamp across a rollover      seconds_rollover
-Degraded or invalid stamp    Every test before settling, fault tests
-Port fault and realignment   deskew_limit, lane tests, fault_after_start
-Gray jump counted            lane_reset_earliest, reset_lane, lane_clock_stop
-============================ ==============================================================
+The stream points are taken at the frame handshakes of every port. An end
+point counts a frame whose last beat has no ``err``, by its length mod 8
+(which selects the terminate type) and by the bytes of its last beat. A
+stamp point counts a first beat whose status is not valid, or a stamp that
+is not invalid and carries an epoch other than that of the port's previous
+such stamp, or the same epoch with other seconds. The start points follow
+the scoreboard's counts of frames that were paired with the model and
+arrived whole without ``err``. A start after terminate has its start block
+directly after a terminate block in the stream with markers removed, and a
+start in a marker gap lies in the round after a marker round. The register
+points follow the read data on the AXI4-Lite port. A port fault is seen
+when PORT_STATUS.ALIGNED reads zero after it read one, or when FAULT_CNT
+reads higher than before, and the point is hit when ALIGNED next reads one.
+The reference capture and servo points have one bin per event. A bin
+counts a read of the event's counter (Melfi-TSU Interface Specification,
+section 5.9) that returns a value other than zero, or a read of
+REF_IRQ_STATUS with the event's bit set. The holdover bin also counts a read
+of SERVO_STATUS in holdover, and the holdover exit, which has no counter, is
+seen only in REF_IRQ_STATUS.
+
+The following table lists the cover points with their covergroup paths.
+
+============================ ====================================== ====================================================
+Cover point                  Covergroup                             Where it is reached
+============================ ====================================== ====================================================
+Start on each PCS lane       ``cg_start.cp_lane``                   Random gaps in every traffic test
+Each terminate type          ``cg_end.cp_term``                     Frame lengths of every residue mod 8 (end_to_end)
+Last beat of 1 to 32 bytes   ``cg_end.cp_last_beat``                Frame lengths of every residue mod 32 (end_to_end)
+Start after terminate        ``cg_frame.cp_event.after_term``       Gap of zero (end_to_end, throughput, latency_change)
+Start in a marker gap        ``cg_frame.cp_event.marker_gap``       start_after_marker
+Cancelled frame              ``cg_frame.cp_event.cancelled``        start_then_error, fault_after_start
+Dropped frame                ``cg_frame.cp_event.dropped``          buffer_full, frames_65
+Truncated frame              ``cg_frame.cp_event.truncated``        max_len
+Parity error on a frame      ``cg_frame.cp_event.parity``           parity_deskew, parity_frame (PERR_CNT read nonzero
+                                                                    on a port that delivered a frame with ``err``)
+Stamp in a new epoch         ``cg_stamp_time.cp_event.new_epoch``   time_step, latency_change
+Stamp across a rollover      ``cg_stamp_time.cp_event.rollover``    seconds_rollover
+Degraded or invalid stamp    ``cg_stamp.cp_status``                 Invalid in every test before settling and in the
+                                                                    fault tests, degraded in stamp_degraded
+Port fault and realignment   ``cg_port.cp_event.realigned``         deskew_limit, lane tests, block_slip
+Gray jump counted            ``cg_port.cp_event.gray_jump``         lane_reset_earliest, reset_lane, lane_clock_stop
+Reference capture events     ``cg_reference.cp_event``              PPS, calibration and mailbox tests (every counter
+                                                                    of ACCEPT_CNT to CAL_DONE_CNT)
+Servo events                 ``cg_servo.cp_event``                  Servo tests (SERVO_UPDATE_CNT to SERVO_HOLD_CNT,
+                                                                    and HOLD_LEAVE)
+============================ ====================================== ====================================================
+
+The scoreboard still prints one line ``cover <point>: <count>`` for some
+points at the end of a test. These lines help when a single run is read,
+and they do not count toward coverage.
 
 6. Running
 ==========
@@ -325,74 +504,58 @@ Both the simulator and Verilator run the testbench. The file list is
 model self-check is built with a C compiler from ``mtsu_model.c`` and
 ``mtsu_model_check.c`` and takes a seed and a ppm offset.
 
+Verilator starts every test, unit and top level, from a random state
+(``--x-initial unique`` with ``+verilator+rand+reset+2``), and the four-state
+simulator starts every test from X. ``dv/run_tests.py --sims verilator`` or
+``--sims simulator`` runs one of the two alone.
+
 7. Status
 =========
 
-The measured figures below come from a run of the whole list in both
-simulators with Verilator's initial state left at zero. The model
-self-check passes for seeds 1 to 4 at +80 and -100 ppm. The following table
-gives the figures.
+The figures below come from runs of the top-level list (42 tests) in both
+simulators. The four-state simulator started every test from X, and
+Verilator started every test from a random state. The model self-check
+passes for seeds 1 to 4 at +80 and -100 ppm. The following table gives the
+figures.
 
 ============================== ====================================================
 Figure                         Measured
 ============================== ====================================================
-Stamp accuracy (2 ports,       10,603 stamps, 100 % within 400 ps, worst valid
-+100 and -100 ppm, skew to 64  stamp 28 ps, rms error 5 to 8 ps
-blocks)
-Stamp accuracy with unequal    3,320 stamps per seed, 100 % within 400 ps, worst
-physical lane delays           26 ps
-Throughput, 64-byte frames     156 Mpps per port delivered, no drop, TREADY low
-                               one cycle in four
+Stamp accuracy (2 ports,       10,604 stamps, 100 % within 400 ps, worst valid
++100 and -100 ppm, skew to 64  stamp 32 ps, rms error 7 to 8 ps, with 3 ps rms
+blocks)                        edge jitter and 50 ppm of wander over 100 us
+Stamp accuracy with unequal    3,318 and 3,333 stamps, 100 % within 400 ps, worst
+physical lane delays           29 ps, with the same lane clock noise
+Throughput, 64-byte frames     156 Mpps per port delivered at 2 and 3 ports, no
+                               drop, TREADY low one cycle in four
 Lane fault recovery            Valid stamps 7.4 us after the lane returns (limit
                                26.2 us at an interval of 1,024 blocks), also at
                                +100 ppm
+Realignment at the deskew      Aligned 3.5 us and valid stamps 1.8 us after lane 1
+limit                          returns at depth 128 (limit 26.2 us)
 65-byte frames                 About 0.5 % dropped and counted, every delivered
                                frame with its own stamp
 Latency or asymmetry change    New epoch within 35 cycles of the write
 ============================== ====================================================
 
-After the reset, time base, PPS and slip checks were changed, the whole
-list was run again with ``make test``. Every test passed in both simulators,
-98 runs in all. Verilator started the top-level tests from a zero state and
-the unit tests from a random state (``+verilator+rand+reset+2``). The
-four-state simulator starts every test from X.
+Without clock noise the stamp accuracy test measured a worst valid stamp of
+20 ps and an rms error of 4 to 6 ps over 3,328 stamps. With 50 ps rms of
+jitter the rms error rose to 52 ps, which shows that the jitter reaches the
+stamps as the model expects.
 
-No test fails. The ``marker_parity`` failure of an earlier run came from the
-scoreboard, which paired a frame that ended with ``err`` with a later frame of
-the same length. An altered frame now pairs only where its stamp also fits,
-and the parity errors are injected once the earliest lane's marker is in its
-ring, so that the marker round itself carries one.
+A slot whose returning lane led every locked lane of its round used to
+find the deskew window closed and lock one marker interval later, which at
+depth 128 put the realignment beyond two marker intervals. Marker lock now
+keeps such a marker as an early candidate for the deskew depth plus three
+blocks and locks on it when the window opens.
 
-8. Planned tests
-================
-
-Reference capture and the servo are not built, so their tests are planned
-but not written. Each follows a rule of the interface specification,
-section 8. The following table lists them.
-
-========================= ===================================================
-Test                      Stimulus and expected result
-========================= ===================================================
-servo_convergence         From a 20 us offset and 50 ppm frequency error, a
-                          1 us step threshold and 2 ns of reference noise,
-                          one step and then an error under 5 ns within 20
-                          updates, with no second step
-servo_step_after_lock     Converged at 50 ppm, the reference phase moves by
-                          20 us. One step, the frequency term stays at
-                          50 ppm, and no second step follows
-servo_holdover_step       Holdover with a 50 ppm frequency term, then a 3 us
-                          offset. One step and no second one
-servo_source_switch       PPS selected and dead, the servo in holdover. A
-                          write selecting the mailbox applies at once, and
-                          mailbox offsets steer the clock
-pps_phase_jump            The reference phase jumps. The anchor moves after
-                          K consistent pulses and the servo leaves holdover
-pps_near_edge             PPS edges within 200 ps of a core edge, with a
-                          random one-cycle synchronizer delay in the model.
-                          Every captured time within one TDC step
-mailbox_sequence          A host restart from sequence 1 and a skipped
-                          number. Each is rejected once and counted, and the
-                          next write in sequence is accepted
-servo_interval_range      The update interval across its range, with a
-                          reference period of at least 100 us
-========================= ===================================================
+Verilator starts every flop from a random value and clears a flop with an
+asynchronous reset only on a falling edge of that reset. A reset taken from
+a synchronizer output that starts at zero never falls, so the flops behind
+it would keep their random values until their first clock edge, and
+``mtsu_cdc_fifo`` and ``mtsu_ram_1r1w`` have no other reset to disable
+their assertions with. The testbench therefore gives every lane clock four
+edges inside the initial reset, which clears the lane flops by level, and
+keeps the design's assertions off for the first 20 ns, until every clock
+has had edges in reset. The four-state simulator starts the same tests
+from X.

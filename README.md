@@ -4,7 +4,9 @@ Melfi-TSU is a receive timestamping and time-transfer subsystem for up to
 four 100GBASE-R ports, written in SystemVerilog. Every frame is stamped with
 the instant at which its start crossed the receive PMA, taken in the clock
 domain of the lane that carried it and corrected for PCS-lane skew, and is
-delivered on a 256-bit AXI4-Stream with the stamp in TUSER.
+delivered on a 256-bit AXI4-Stream with the stamp in TUSER. The block's own
+time of day is disciplined by a step-or-slew servo from a 1PPS input or from
+offsets that a host PTP stack writes into a mailbox.
 
 ```
           per port (1 to 4)
@@ -15,8 +17,9 @@ delivered on a 256-bit AXI4-Stream with the stamp in TUSER.
    │ Gray lane cycle counts                                  ▼  records    │ stamps
    └─────────────► lane-time trackers ─────────────────► stamp calculator ─┘
                                                               ▲
- AXI4-Lite ─► registers, counters, interrupts                 │ time of day, time base, epoch
-                      └──────────────► time-of-day counter ───┴──► 1PPS output and delay code
+                                                              │ time of day, time base, epoch
+ 1PPS in + TDC code ─► reference capture ─► servo ─► time-of-day counter ──► 1PPS output and delay code
+ AXI4-Lite ─► registers, counters, interrupts, mailbox ─┘   rate, steps
 ```
 
 ## Features
@@ -26,9 +29,11 @@ delivered on a 256-bit AXI4-Stream with the stamp in TUSER.
 | 100GBASE-R receive PCS without FEC: block lock, marker lock from a 20-entry table, deskew up to the build's depth, x^58 descrambling, 64b/66b decoding | built |
 | Stamp in the lane's clock domain, mapped to core time by a per-lane tracker, corrected for deskew against the earliest marker of each round | built |
 | Time of day with rate word, rate clamp, atomic steps with epochs, coherent snapshot, 1PPS output with delay-line code | built |
-| Frame output with whole-frame drops, truncation, parity poisoning and stamp pairing by start number | built |
+| Frame output with whole-frame drops, truncation, parity poisoning and stamp pairing by start number, outputs from flops | built |
+| Reference capture: PPS sampled on both clock edges with the TDC code choosing the sample, code-density calibration, validation anchored in the time base, host mailbox with sequence checks | built |
+| Servo: fixed-point PI loop, step after N samples over the threshold with the frequency term replaced, outlier rejection, holdover | built |
 | AXI4-Lite registers, counters and interrupts, C header in `sw/` | built |
-| Reference capture (PPS input, TDC calibration, mailbox) and servo | not built |
+| RAMs over 4,096 bits on the platform's 1R1W register-file macros | built |
 
 Build parameters are the fields of `mtsu_pkg::cfg_t`: ports (1 to 4,
 default 2), deskew depth (16 to 128 blocks, default 64), frame buffer words
@@ -61,17 +66,17 @@ are in `doc/verification.rst`, `doc/coverage.rst`, `doc/formal.rst`,
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Stamp accuracy, 2 ports, lane clocks at +100 and -100 ppm, skew up to 64 blocks, after 65,536 settling cycles | 99.9 % within 400 ps, none valid beyond 800 ps | 10,603 stamps, 100 % within 400 ps, worst valid 28 ps, rms 5 to 8 ps | `make test` (`stamp_accuracy`) |
-| Stamp accuracy, two PCS-to-physical lane assignments with unequal lane delays | as above | 3,320 stamps per seed, 100 % within 400 ps, worst 26 ps | `make test` (`lane_assign`) |
-| Throughput, back-to-back 64-byte frames on both ports, TREADY low one cycle in four | every frame once with one stamp | every frame delivered once with its stamp, no drop | `make test` (`throughput`) |
+| Stamp accuracy, 2 ports, lane clocks at +100 and -100 ppm with 3 ps rms edge jitter and 50 ppm of wander, skew up to 64 blocks, after 65,536 settling cycles | 99.9 % within 400 ps, none valid beyond 800 ps | 10,604 stamps, 100 % within 400 ps, worst valid 32 ps | `make test` (`stamp_accuracy`) |
+| Throughput, back-to-back 64-byte frames on every port, TREADY low one cycle in four | every frame once with one stamp | every frame delivered once with its stamp, no drop, at 2 and 3 ports | `make test` (`throughput`) |
 | Lane fault recovery, one physical lane lost for 1,000 blocks, also at +100 ppm | valid stamps within two marker intervals (26.2 us at 1,024 blocks) | 7.4 us | `make test` (`lane_fault_recovery`) |
-| Servo convergence | one step, then under 5 ns within 20 updates | not measured, the servo is not built | none |
-| Tests, unit and top level, in both simulators | all pass | 98 passed, 0 failed (12 unit and 37 top-level runs, each in both) | `make test` |
-| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 99.3 % of lines (2,656 of 2,675) and 99.2 % of branches (3,039 of 3,062), all 14 cover points hit | `make coverage` |
-| Unit proofs | all proved | 5 of 5 proved, unbounded (k-induction to depth 16 for the dual-clock FIFO) | `make formal` |
-| Mutants, 30 one-line RTL faults | every one killed or proved equivalent | 30 killed | `make mutants` |
-| Setup slack per unit at 575 MHz, ASAP7 slow corner, ideal clocks | 0 ps or more | 7 of 9 units met, lane tracker -26 ps, frame output -2 ps | `make synth-units` |
-| Whole design, default build | 0 ps or more | 322,331 cells, 53,157 um2, setup -155 ps (ideal clocks), -23 ps (layout estimate), hold +22 ps | `make synth` |
+| Servo convergence, 20 us offset and 50 ppm error, 1 us step threshold, +/-2 ns reference noise, PPS period and update interval 1 ms | one step, then under 5 ns within 20 updates, no second step | one step, error under 5 ns from the first update after it, worst 1.73 ns, frequency term -50.2 ppm (both simulators) | `make test` (`servo_convergence`) |
+| PPS capture against the true pulse instant | within 50 ps (interface specification, section 8.8) | worst 3.4 ps with an ideal converter, 5.2 ps after calibrating a converter with unequal bins (173.5 ps before) | `make test` (`pps_train`, `tdc_calibration`) |
+| Tests, unit and top level, in both simulators | all pass | 160 runs: 16 unit and 64 top-level tests, each in both simulators | `make test` |
+| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | see `doc/coverage.rst` | `make coverage` |
+| Unit proofs | all proved | 5 of 5 proved, unbounded (k-induction to depth 16 for the dual-clock FIFO), and the same properties pass in the simulator | `make formal` |
+| Mutants, one-line RTL faults | every one killed or proved equivalent | 37 rows, see `doc/mutants.rst` | `make mutants` |
+| Setup slack per unit at 575 MHz, ASAP7 slow corner, ideal clocks, register to register | 0 ps or more | 11 of 11 units met (worst +28 ps, time-of-day counter); alone, two units miss on paths from input ports timed with half a cycle of outside delay (deskew -105 ps, frame output -66 ps) | `make synth-units` |
+| Whole design, default build, RAMs on register-file macros | 0 ps or more | 358,195 cells, 88,762 um2 with 104 macros, setup -25 ps (ideal clocks), -19 ps (layout estimate), hold +3 ps | `make synth` |
 
 Place and route, the equivalence check of a routed netlist and gate-level
 simulation were not run, so the block is not signed off for release.
@@ -80,12 +85,11 @@ simulation were not run, so the block is not signed off for release.
 
 Each line gives an issue and its reason.
 
-- Reference capture (PPS input, time-to-digital calibration, mailbox) and the servo are not built. `pps_in` and `pps_code_in` are unused, and the rate and step registers are written by software only. The rules that bind these units are in the interface specification, section 8.
-- Timing at 575 MHz is not met everywhere after two rounds of fixes. The lane tracker misses by 26 ps at its increment stage (`adv2_q` to `inc3_q`), and the frame output's stamp FIFO head, through the start-number compare, misses by 2 ps alone and by 155 ps in the whole design. The layout estimate meets both units but misses the whole design by 23 ps, on the stream output driven from the reader's FIFO multiplexer.
-- The stream outputs are driven from a FIFO multiplexer, not from a register, so they use part of the output budget.
+- Timing at 575 MHz is missed by 25 ps in the whole design after two rounds of fixes, on the lane tracker's nibble-by-byte products of its period multiply (`mul_f_q` to `nibble_q`), whose operand register drives about 40 loads. The layout estimate meets every tracker path but misses by 19 ps on the AXI4-Lite ready outputs, which are gated by the synchronized core reset.
+- Synthesized alone, the deskew unit (-105 ps, `out_ready` to the ring read pointer) and the frame output (-66 ps, decoder word into the writer) miss on paths from their input ports, which the SDC gives half a cycle of outside delay. In the whole design both inputs come from flops and meet.
 - Place and route, the equivalence check and gate-level simulation have not been run (`make pnr` does not exist yet).
-- Top-level runs in Verilator start from a zero state. The synchronized core reset reaches the units only at the first clock edge when its synchronizer starts at its reset value, so assertions without a reset condition see a random state at that edge. The four-state simulator starts the same tests from X. Unit tests start Verilator from a random state.
-- The cover points of the test plan are counted by the testbench and printed, not written as covergroups.
+- The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
+- Servo updates use every ceil(3k / 4)-th sample when the update interval is k reference periods (k of 2 or more), as the interface specification, section 8.5, states. Software should set the update interval to the reference period.
 - The frame check sequence is not checked. A lane slip between two markers delivers frames without `err` until the slipped lane's next marker position, as the interface specification, section 1, states.
 - A tick of the PPS output that falls within 200 core cycles after a reset release or a step of nonzero size may be skipped.
 - Local parameters are not aligned in columns where the formatter's output differs from the house style.
