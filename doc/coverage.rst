@@ -76,71 +76,57 @@ counts printed by the scoreboard at the end of a test are not read.
 2. Results
 ==========
 
-The following table gives the figures of ``make coverage`` from a clean
-clone, as CI runs it. All 49 runs passed (12 unit runs and 37 top-level
-runs), and every one left coverage data. The run took 15 min 32 s of wall
-time for the whole of ``make ci`` on 8 jobs, of which the coverage builds
-and runs took about 6 minutes.
+The following table gives the figures of ``make coverage`` in the final CI
+run from a clean clone with ``.ci/run``. All 80 runs passed (16 unit runs
+and 64 top-level runs), and every one left coverage data. The whole of
+``make ci`` took 36 min 50 s of wall time on 8 jobs. The files of the
+reference capture unit and the servo are reported under Other, because the
+unit table of ``dv/coverage.py`` does not name them.
 
 ==================== ======= ======= ======= ======= ======= =======
 Unit                 Lines   Hit     %       Branch  Hit     %
 ==================== ======= ======= ======= ======= ======= =======
 Lane front end         169     169   100.0     198     198   100.0
-Marker lock            142     142   100.0     162     162   100.0
+Marker lock            164     163    99.4     187     185    98.9
 Deskew buffers         277     277   100.0     325     325   100.0
 Decoder                213     213   100.0     254     254   100.0
-Lane tracker           259     255    98.5     287     282    98.3
+Lane tracker           303     299    98.7     339     334    98.5
 Stamp calculator       455     453    99.6     516     514    99.6
 Time of day            450     444    98.7     498     491    98.6
-Frame output           335     335   100.0     400     399    99.8
-Registers              311     304    97.7     344     336    97.7
-Shared blocks           55      55   100.0      68      68   100.0
+Frame output           371     371   100.0     444     442    99.5
+Registers              575     565    98.3     640     626    97.8
+Shared blocks           77      64    83.1      92      78    84.8
 Top level                9       9   100.0      10      10   100.0
-RTL total             2675    2656    99.3    3062    3039    99.2
+Other                 1065    1057    99.2    1222    1207    98.8
+RTL total             4128    4084    98.9    4725    4664    98.7
 ==================== ======= ======= ======= ======= ======= =======
 
-The following table gives the files below 100 %.
+The RAM wrapper (``mtsu_ram_1r1w``, 53.6 % of lines) is the only file under
+90 %. It has generate branches for flops and for macro tilings of several
+shapes, and each RAM of a build takes one of them.
 
-========================= ======= ========
-File                      Lines   Branches
-========================= ======= ========
-``mtsu_lane_tracker``     98.5 %  98.3 %
-``mtsu_stamp_offsets``    98.8 %  98.9 %
-``mtsu_tod``              99.6 %  99.7 %
-``mtsu_tod_pps``          97.1 %  96.9 %
-``mtsu_frame_writer``     100.0 % 99.6 %
-``mtsu_regs_global``      96.1 %  96.0 %
-========================= ======= ========
-
-In that run the 14 cover points of the receive path were still counted from
-the lines that the testbench printed, and all of them were hit. The target
-passed.
-
-The covergroups were then counted on their own, in a coverage run of the 42
-top-level tests of the receive path. Verilator started each test from a
-random state, with the design's assertions turned off until every clock had
-one edge with its reset asserted. 41 runs passed, and ``deskew_limit`` at
-depth 128 failed (Melfi-TSU Verification, section 7). The following table
-gives the least-hit bin of each point over the passing runs.
+The following table gives the least-hit bin of each cover point of the test
+plan over the passing top-level runs.
 
 ============================ ===== =========
 Cover point                  Bins  Least hit
 ============================ ===== =========
-Start on each PCS lane       20    10,829
-Each terminate type          8     25,436
-Last beat of 1 to 32 bytes   32    6,290
-Start after terminate        1     66,989
-Start in a marker gap        1     288
+Start on each PCS lane       20    12,851
+Each terminate type          8     30,798
+Last beat of 1 to 32 bytes   32    7,625
+Start after terminate        1     75,596
+Start in a marker gap        1     329
 Cancelled frame              1     40
-Dropped frame                1     2,706
+Dropped frame                1     2,707
 Truncated frame              1     1,708
 Parity error on a frame      1     2
-Stamp in a new epoch         1     13
+Stamp in a new epoch         1     15
 Stamp across a rollover      1     1
-Degraded or invalid stamp    2     0 (degraded)
-Port fault and realignment   1     9
+Degraded or invalid stamp    2     3,003
+Port fault and realignment   1     10
 Gray jump counted            1     3
+Reference capture events     9     1
+Servo events                 5     1
 ============================ ===== =========
 
-No test delivers a stamp with status degraded, so that point is missed and
-the target fails on it.
+All 16 points were hit and the target passed.

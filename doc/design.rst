@@ -1885,25 +1885,23 @@ reset. Both sample valids and all events are low during reset.
 4.10.10 Implementation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The following table gives synthesis results of the unit alone for ASAP7 at
-the slow corner and a 1.739 ns clock, with ideal clocks and wire loads by
-fan-out.
+The following table gives the results of ``make synth-units`` for the unit
+alone, for ASAP7 at the slow corner and a 1.739 ns clock, with ideal clocks
+and wire loads by fan-out.
 
 ========================================= ==================
 Quantity                                  Value
 ========================================= ==================
-Cells                                     12,268
-Registers                                 3,623
-Area, including two 128x64 register files 2,747 µm²
-Worst setup slack, register to register   +43 ps
-Worst setup slack, layout estimate        +81 ps
+Cells                                     12,233
+Area, including two 128x64 register files 2,746 µm²
+Worst setup slack, all paths              +64 ps
+Worst setup slack, register to register   +84 ps
+Worst setup slack, layout estimate        +110 ps
 Worst hold slack, fast corner             +3 ps
 ========================================= ==================
 
-The only failing path is from ``pps_in`` to the first falling-edge
-synchronizer stage (-30 ps), which the port constraints time as a
-synchronous input with half a cycle of external delay. The input is
-asynchronous and needs a false path. Layout has not been run.
+``pps_in`` is asynchronous and enters only the two synchronizer wrappers, so
+the constraints give it a false path. Layout has not been run.
 
 4.10.11 Unit test
 ~~~~~~~~~~~~~~~~~

@@ -144,9 +144,12 @@ servo         2       2        4        4      0
 
 The first failure of six of these eight was an error from a testbench
 check against the model or the specification, and of two (m31, m37) a
-concurrent assertion in the RTL. Row m15 left the table, because the tracker's pipelining
-changed its line (``freq_cy_q <= 1'b0``), whose text now stands at three
-places in the file. The table therefore holds 37 rows.
+concurrent assertion in the RTL. Two rows left the table because their lines are gone. The tracker's
+pipelining changed the line of m15 (``freq_cy_q <= 1'b0``), whose text now
+stands at three places in the file, and the interrupt output of the register
+block, the line of m25, now combines both status registers in another
+statement. The table therefore holds 36 rows. The CI run of
+``make mutants`` on this tree killed all 36.
 
 3. Survivors
 ============

@@ -71,10 +71,10 @@ are in `doc/verification.rst`, `doc/coverage.rst`, `doc/formal.rst`,
 | Lane fault recovery, one physical lane lost for 1,000 blocks, also at +100 ppm | valid stamps within two marker intervals (26.2 us at 1,024 blocks) | 7.4 us | `make test` (`lane_fault_recovery`) |
 | Servo convergence, 20 us offset and 50 ppm error, 1 us step threshold, +/-2 ns reference noise, PPS period and update interval 1 ms | one step, then under 5 ns within 20 updates, no second step | one step, error under 5 ns from the first update after it, worst 1.73 ns, frequency term -50.2 ppm (both simulators) | `make test` (`servo_convergence`) |
 | PPS capture against the true pulse instant | within 50 ps (interface specification, section 8.8) | worst 3.4 ps with an ideal converter, 5.2 ps after calibrating a converter with unequal bins (173.5 ps before) | `make test` (`pps_train`, `tdc_calibration`) |
-| Tests, unit and top level, in both simulators | all pass | 160 runs: 16 unit and 64 top-level tests, each in both simulators | `make test` |
-| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | see `doc/coverage.rst` | `make coverage` |
+| Tests, unit and top level, in both simulators | all pass | 160 passed, 0 failed (16 unit and 64 top-level tests, each in both simulators) | `make test` |
+| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 98.9 % of lines (4,084 of 4,128) and 98.7 % of branches (4,664 of 4,725), all 16 cover points hit | `make coverage` |
 | Unit proofs | all proved | 5 of 5 proved, unbounded (k-induction to depth 16 for the dual-clock FIFO), and the same properties pass in the simulator | `make formal` |
-| Mutants, one-line RTL faults | every one killed or proved equivalent | 37 rows, see `doc/mutants.rst` | `make mutants` |
+| Mutants, one-line RTL faults | every one killed or proved equivalent | 36 killed of 36 | `make mutants` |
 | Setup slack per unit at 575 MHz, ASAP7 slow corner, ideal clocks, register to register | 0 ps or more | 11 of 11 units met (worst +28 ps, time-of-day counter); alone, two units miss on paths from input ports timed with half a cycle of outside delay (deskew -105 ps, frame output -66 ps) | `make synth-units` |
 | Whole design, default build, RAMs on register-file macros | 0 ps or more | 358,195 cells, 88,762 um2 with 104 macros, setup -25 ps (ideal clocks), -19 ps (layout estimate), hold +3 ps | `make synth` |
 
@@ -88,6 +88,7 @@ Each line gives an issue and its reason.
 - Timing at 575 MHz is missed by 25 ps in the whole design after two rounds of fixes, on the lane tracker's nibble-by-byte products of its period multiply (`mul_f_q` to `nibble_q`), whose operand register drives about 40 loads. The layout estimate meets every tracker path but misses by 19 ps on the AXI4-Lite ready outputs, which are gated by the synchronized core reset.
 - Synthesized alone, the deskew unit (-105 ps, `out_ready` to the ring read pointer) and the frame output (-66 ps, decoder word into the writer) miss on paths from their input ports, which the SDC gives half a cycle of outside delay. In the whole design both inputs come from flops and meet.
 - Place and route, the equivalence check and gate-level simulation have not been run (`make pnr` does not exist yet).
+- The elaboration check warns that reads in the deskew reader and ring, the frame writer, the flop FIFO and marker lock can index past the end of arrays whose size is not a power of two. Their control is meant to keep those indexes in range, but the arrays are not padded yet, as the register block's now are.
 - The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
 - Servo updates use every ceil(3k / 4)-th sample when the update interval is k reference periods (k of 2 or more), as the interface specification, section 8.5, states. Software should set the update interval to the reference period.
 - The frame check sequence is not checked. A lane slip between two markers delivers frames without `err` until the slipped lane's next marker position, as the interface specification, section 1, states.
