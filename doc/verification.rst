@@ -524,8 +524,8 @@ Figure                         Measured
 Stamp accuracy (2 ports,       10,604 stamps, 100 % within 400 ps, worst valid
 +100 and -100 ppm, skew to 64  stamp 32 ps, rms error 7 to 8 ps, with 3 ps rms
 blocks)                        edge jitter and 50 ppm of wander over 100 us
-Stamp accuracy with unequal    3,318 and 3,333 stamps, 100 % within 400 ps, worst
-physical lane delays           29 ps, with the same lane clock noise
+Stamp accuracy with unequal    3,319 and 3,332 stamps, 100 % within 400 ps, worst
+physical lane delays           33 ps, with the same lane clock noise
 Throughput, 64-byte frames     156 Mpps per port delivered at 2 and 3 ports, no
                                drop, TREADY low one cycle in four
 Lane fault recovery            Valid stamps 7.4 us after the lane returns (limit
@@ -538,7 +538,8 @@ limit                          returns at depth 128 (limit 26.2 us)
 Latency or asymmetry change    New epoch within 35 cycles of the write
 ============================== ====================================================
 
-Without clock noise the stamp accuracy test measured a worst valid stamp of
+The rms errors above and the figures below come from development runs of
+the same tests. Without clock noise the stamp accuracy test measured a worst valid stamp of
 20 ps and an rms error of 4 to 6 ps over 3,328 stamps. With 50 ps rms of
 jitter the rms error rose to 52 ps, which shows that the jitter reaches the
 stamps as the model expects.
