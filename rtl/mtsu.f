@@ -8,6 +8,7 @@ rtl/mtsu_ram_1r1w.sv
 rtl/mtsu_cdc_fifo.sv
 rtl/mtsu_fifo.sv
 rtl/mtsu_fifo_reg.sv
+rtl/mtsu_count_bank.sv
 rtl/mtsu_lane_demux.sv
 rtl/mtsu_lane_gearbox.sv
 rtl/mtsu_lane_rx.sv

@@ -62,10 +62,6 @@ module mtsu_regs_port
   localparam int SKEW_IDX_W = 3;
   localparam int SKEW_SLOTS = 2 ** SKEW_IDX_W;
   localparam int MAX_LEN_RST = 9600;
-  localparam int HALF_W = CNT_W / 2;
-
-  // low half value after which the next event carries
-  localparam logic [HALF_W-1:0] LO_LAST = {{(HALF_W - 1) {1'b1}}, 1'b0};
 
   // counter index of the first Gray jump and of the port events
   localparam int C_GRAY = SLOT_COUNT;
@@ -142,12 +138,9 @@ module mtsu_regs_port
 
   // Events are registered before they count, so an event in the cycle of a
   // read's address handshake is not in the value that read returns.
-  logic [COUNTERS-1:0]             event_q;
-  logic [COUNTERS-1:0][HALF_W-1:0] count_lo_q;
-  logic [COUNTERS-1:0][HALF_W-1:0] count_hi_q;
-  logic [COUNTERS-1:0]             carry_q;
-  logic [COUNTERS-1:0][ CNT_W-1:0] count;
-  logic [COUNTERS-1:0]             event_in;
+  logic [COUNTERS-1:0]            event_q;
+  logic [COUNTERS-1:0][CNT_W-1:0] count;
+  logic [COUNTERS-1:0]            event_in;
 
   assign event_in = {
     port_evt.stamp_invalid,
@@ -164,34 +157,22 @@ module mtsu_regs_port
     port_evt.mismatch
   };
 
-  // The carry is registered one event early (carry_q is set while the low
-  // half is all ones), so both halves step on the same edge and a read always
-  // sees the exact count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_q    <= '0;
-      count_lo_q <= '0;
-      count_hi_q <= '0;
-      carry_q    <= '0;
+      event_q <= '0;
     end else begin
       event_q <= event_in;
-      for (int c = 0; c < COUNTERS; c++) begin
-        if (event_q[c]) begin
-          count_lo_q[c] <= count_lo_q[c] + 1'b1;
-          carry_q[c]    <= (count_lo_q[c] == LO_LAST);
-          if (carry_q[c]) begin
-            count_hi_q[c] <= count_hi_q[c] + 1'b1;
-          end
-        end
-      end
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < COUNTERS; c++) begin
-      count[c] = {count_hi_q[c], count_lo_q[c]};
-    end
-  end
+  mtsu_count_bank #(
+      .COUNTERS(COUNTERS)
+  ) u_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (event_q),
+      .count(count)
+  );
 
   assign irq_set = {
     event_q[C_EVENT+7],
@@ -316,16 +297,6 @@ module mtsu_regs_port
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  for (genvar c = 0; c < COUNTERS; c++) begin : g_count_check
-    a_counter_step :
-    assert property (@(posedge clk) disable iff (!rst_n) count[c] == $past(
-        count[c]
-    ) + CNT_W'($past(
-        event_q[c]
-    )));
-    a_carry_armed :
-    assert property (@(posedge clk) disable iff (!rst_n) carry_q[c] == (count_lo_q[c] == '1));
-  end
   a_hit_only_on_read :
   assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> $past(rd_en));
   a_cfg_stable :

@@ -106,16 +106,12 @@ module mtsu_regs_ref
   localparam int SERVO_COUNTERS = 4;
   localparam int COUNTERS = REF_COUNTERS + SERVO_COUNTERS;
   localparam int C_SERVO = REF_COUNTERS;
-  localparam int HALF_W = CNT_W / 2;
   localparam int EVENTS = COUNTERS + 1;
   localparam int E_HOLD_LEAVE = COUNTERS;
 
   // read index space of the counters, padded to a power of two
   localparam int CNT_SLOTS = 16;
   localparam int CNT_IDX_W = $clog2(CNT_SLOTS);
-
-  // low half value after which the next event carries
-  localparam logic [HALF_W-1:0] LO_LAST = {{(HALF_W - 1) {1'b1}}, 1'b0};
 
   // byte-wise merge under the write strobes
   function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value,
@@ -330,11 +326,9 @@ module mtsu_regs_ref
 
   // Events are registered before they count, so an event in the cycle of a
   // read's address handshake is not in the value that read returns.
-  logic [  EVENTS-1:0]             event_in;
-  logic [  EVENTS-1:0]             event_q;
-  logic [COUNTERS-1:0][HALF_W-1:0] count_lo_q;
-  logic [COUNTERS-1:0][HALF_W-1:0] count_hi_q;
-  logic [COUNTERS-1:0]             carry_q;
+  logic [  EVENTS-1:0]            event_in;
+  logic [  EVENTS-1:0]            event_q;
+  logic [COUNTERS-1:0][CNT_W-1:0] count;
 
   assign event_in = {
     servo_evt.hold_leave,
@@ -353,26 +347,22 @@ module mtsu_regs_ref
     ref_evt.accept
   };
 
-  // the carry is armed one event early, as in the port page
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_q    <= '0;
-      count_lo_q <= '0;
-      count_hi_q <= '0;
-      carry_q    <= '0;
+      event_q <= '0;
     end else begin
       event_q <= event_in;
-      for (int c = 0; c < COUNTERS; c++) begin
-        if (event_q[c]) begin
-          count_lo_q[c] <= count_lo_q[c] + 1'b1;
-          carry_q[c]    <= (count_lo_q[c] == LO_LAST);
-          if (carry_q[c]) begin
-            count_hi_q[c] <= count_hi_q[c] + 1'b1;
-          end
-        end
-      end
     end
   end
+
+  mtsu_count_bank #(
+      .COUNTERS(COUNTERS)
+  ) u_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (event_q[COUNTERS-1:0]),
+      .count(count)
+  );
 
   // ==========================================================================
   // Interrupts
@@ -443,10 +433,10 @@ module mtsu_regs_ref
   always_comb begin
     count_rd = '0;
     for (int c = 0; c < REF_COUNTERS; c++) begin
-      count_rd[c] = {count_hi_q[c], count_lo_q[c]};
+      count_rd[c] = count[c];
     end
     for (int c = 0; c < SERVO_COUNTERS; c++) begin
-      count_rd[CNT_SLOTS-SERVO_COUNTERS+c] = {count_hi_q[C_SERVO+c], count_lo_q[C_SERVO+c]};
+      count_rd[CNT_SLOTS-SERVO_COUNTERS+c] = count[C_SERVO+c];
     end
   end
 
@@ -551,16 +541,6 @@ module mtsu_regs_ref
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  for (genvar c = 0; c < COUNTERS; c++) begin : g_count_check
-    a_counter_step :
-    assert property (@(posedge clk) disable iff (!rst_n) {count_hi_q[c], count_lo_q[c]} == $past(
-        {count_hi_q[c], count_lo_q[c]}
-    ) + CNT_W'($past(
-        event_q[c]
-    )));
-    a_carry_armed :
-    assert property (@(posedge clk) disable iff (!rst_n) carry_q[c] == (count_lo_q[c] == '1));
-  end
   a_cal_log2_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     ref_cfg.cal_log2 >= CAL_LOG2_MIN && ref_cfg.cal_log2 <= CAL_LOG2_MAX);
