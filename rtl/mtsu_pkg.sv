@@ -73,6 +73,8 @@ package mtsu_pkg;
   localparam int OFS_W      = 32;
 
   localparam int AXIL_ADDR_W = 16;
+  localparam int AXIL_DATA_W = 32;
+  localparam int AXIL_STRB_W = AXIL_DATA_W / 8;
   localparam int AXIS_DATA_W = 256;
   localparam int AXIS_KEEP_W = AXIS_DATA_W / 8;
 
@@ -106,6 +108,21 @@ package mtsu_pkg;
   // 1e9 / 575e6 ns and 1e9 / 25.78125e9 ns, 40 fraction bits
   localparam logic [RATE_W-1:0] RATE_NOMINAL = 44'd1912194135263;
   localparam logic [UI_W-1:0]   UI_NOMINAL   = 36'd42647723744;
+
+  // ==========================================================================
+  // Register writes
+  // ==========================================================================
+
+  // bytes of data where the strobe is set, of the old value elsewhere
+  function automatic logic [AXIL_DATA_W-1:0] merge(input logic [AXIL_DATA_W-1:0] old_value,
+                                                   input logic [AXIL_DATA_W-1:0] data,
+                                                   input logic [AXIL_STRB_W-1:0] strb);
+    logic [AXIL_DATA_W-1:0] value;
+    for (int b = 0; b < AXIL_STRB_W; b++) begin
+      value[b*8+:8] = strb[b] ? data[b*8+:8] : old_value[b*8+:8];
+    end
+    return value;
+  endfunction
 
   // ==========================================================================
   // Gray code of lane counters

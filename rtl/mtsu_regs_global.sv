@@ -120,16 +120,6 @@ module mtsu_regs_global
     return mask;
   endfunction
 
-  // byte-wise merge under the write strobes
-  function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value,
-                                              input logic [DATA_W-1:0] data,
-                                              input logic [STRB_W-1:0] strb);
-    logic [DATA_W-1:0] value;
-    for (int b = 0; b < STRB_W; b++) begin
-      value[b*8+:8] = strb[b] ? data[b*8+:8] : old_value[b*8+:8];
-    end
-    return value;
-  endfunction
 
   // ==========================================================================
   // Write decode

@@ -67,16 +67,6 @@ module mtsu_regs_port
   localparam int C_GRAY = SLOT_COUNT;
   localparam int C_EVENT = SLOT_COUNT + LANES;
 
-  // byte-wise merge under the write strobes
-  function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value,
-                                              input logic [DATA_W-1:0] data,
-                                              input logic [STRB_W-1:0] strb);
-    logic [DATA_W-1:0] value;
-    for (int b = 0; b < STRB_W; b++) begin
-      value[b*8+:8] = strb[b] ? data[b*8+:8] : old_value[b*8+:8];
-    end
-    return value;
-  endfunction
 
   function automatic logic in_range(input logic [WORD_W-1:0] word, input logic [WORD_W-1:0] first,
                                     input int count);

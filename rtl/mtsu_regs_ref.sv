@@ -113,16 +113,6 @@ module mtsu_regs_ref
   localparam int CNT_SLOTS = 16;
   localparam int CNT_IDX_W = $clog2(CNT_SLOTS);
 
-  // byte-wise merge under the write strobes
-  function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value,
-                                              input logic [DATA_W-1:0] data,
-                                              input logic [STRB_W-1:0] strb);
-    logic [DATA_W-1:0] value;
-    for (int b = 0; b < STRB_W; b++) begin
-      value[b*8+:8] = strb[b] ? data[b*8+:8] : old_value[b*8+:8];
-    end
-    return value;
-  endfunction
 
   function automatic logic [LOG2_W-1:0] clamp_log2(input logic [LOG2_W-1:0] value);
     if (value < CAL_LOG2_MIN) begin
