@@ -258,12 +258,22 @@ The other snapshot registers return the captured copy.
 Ticks fall where the time of day reaches a whole multiple of the reference
 period register in nanoseconds (the period must divide 10^9). ``pps_out``
 rises on core edge n, the last edge before the tick, where ToD(n) < tick <=
-ToD(n+1) counted in nanoseconds and fraction. ``pps_code_out`` changes on the
-same edge to the remaining interval, tick - ToD(n), divided by the delay
-step register and truncated, saturating at 255. ``pps_out`` falls by the same
-rule on the last edge before the tick plus the PPS width register, which must
-be at least 20 ns. A tick that falls within 200 core cycles after the
-release of the core reset or after a step of nonzero size may be skipped.
+ToD(n) + R(n) counted in nanoseconds and fraction, R(n) being the applied
+rate word. ``pps_code_out`` changes on the same edge to the remaining
+interval, tick - ToD(n), divided by the delay step register and truncated,
+saturating at 255. ``pps_out`` stays high for the PPS width register, which
+must be at least 20 ns, counted on the time base from the tick, and falls on
+the last edge before that instant. A step during the pulse therefore does
+not change its width.
+
+A tick is reached only by the rate. A step forward that jumps over a tick,
+or lands exactly on one, gives no pulse for it, and after a step backward
+the time of day reaches the ticks after its new value again, each with a
+pulse of its own. Every tick that the time of day reaches after a step
+gives exactly one pulse at its instant with its code, however soon after
+the step it falls. A tick reached while ``pps_out`` is still high from the
+previous tick gives no pulse. A tick that falls within 200 core cycles after
+the release of the core reset may be skipped.
 
 7.5 Stamps
 ----------
@@ -461,16 +471,23 @@ returns to the RATE register. The servo state is cleared and the frequency
 term is zero when EN is set. The servo takes the samples of the source
 selected by SERVO_CTRL.SRC (0 PPS, 1 mailbox) and discards the other's.
 
-A sample is used for an update when it is the first since the servo was
-enabled, left holdover, changed source or saw a software step, or when its
-time base is at least three quarters of SERVO_INTERVAL past that of the last
-used sample. Other samples are discarded, so the servo updates at most once
-per update interval. SERVO_INTERVAL ranges from 10,000 ns to 4,000,000,000
-ns and should equal the sample period of the source. The three-quarter rule
-absorbs jitter of the samples, and with SERVO_INTERVAL set to k sample
-periods (k of 2 or more) it uses every ceil(3k / 4)-th sample, not every
-k-th, so the gains and SERVO_SLOPE_GAIN would be off by that ratio.
-Software that wants fewer updates lengthens the reference period instead.
+Updates follow a grid of boundaries SERVO_INTERVAL apart on the time base.
+The first sample of the selected source after the servo is enabled, leaves
+holdover, changes source or sees a software step is used and starts the
+grid, so the next boundary is its time base plus SERVO_INTERVAL. A later
+sample is used when its time base is at or past the next boundary less the
+tolerance G, and the boundary then advances by SERVO_INTERVAL. If the
+sample's time base is also at or past the advanced boundary less G, because
+no sample came near the boundary before, the grid starts again at that
+sample. Other samples are discarded, so the servo updates once per
+interval. G is half of REF_PERIOD with the PPS source and one eighth of
+SERVO_INTERVAL with the mailbox. SERVO_INTERVAL ranges from 10,000 ns to
+4,000,000,000 ns. With the PPS source it must be a whole multiple k of
+REF_PERIOD, and every k-th accepted pulse is used. A missing pulse moves
+only the update that falls on it, to the next accepted pulse, and the
+updates after it stay on the grid. With the mailbox, an update takes the
+first sample at or after each boundary, or up to G before it, which absorbs
+the timing of a host that writes once per interval.
 
 Each update takes one offset O (nanoseconds with 16 fraction bits) and, in
 this order, does exactly one of step counting, outlier rejection or a PI
