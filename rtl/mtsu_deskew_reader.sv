@@ -34,6 +34,8 @@ module mtsu_deskew_reader
   localparam int BUFFERS = 2;
   localparam int GROUPS = 4;
   localparam int GROUP_N = PCS_LANES / GROUPS;
+  localparam int SLOT_SPAN = 2 ** SLOT_W;
+  localparam int ROUND_SPAN = (2 ** WORDIDX_W) * WORD_BLOCKS;
 
   typedef logic [WORDIDX_W-1:0] word_idx_t;
 
@@ -125,9 +127,13 @@ module mtsu_deskew_reader
   logic                                  mark_any;
   logic                                  round_done;
 
+  // depths padded to the slot number's range, so no read passes their end
   always_comb begin
+    logic [SLOT_SPAN-1:0][DEPTH_W-1:0] slot_depth;
+
     for (int l = 0; l < LANES; l++) begin
-      place_depth[l] = depth_q[l][place_slot_q];
+      slot_depth     = {{((SLOT_SPAN - SLOTS) * DEPTH_W) {1'b0}}, depth_q[l]};
+      place_depth[l] = slot_depth[place_slot_q];
     end
   end
 
@@ -177,6 +183,11 @@ module mtsu_deskew_reader
   // Word output
   // ==========================================================================
 
+  // the draining round padded to the word index's range
+  dsk_blk_t [ROUND_SPAN-1:0] drain_pad;
+
+  assign drain_pad = {{((ROUND_SPAN - PCS_LANES) * $bits(dsk_blk_t)) {1'b0}}, round_q[drain_sel_q]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       full_q      <= '0;
@@ -213,7 +224,7 @@ module mtsu_deskew_reader
       out_word_q.marker <= round_marker_q[drain_sel_q];
       out_word_q.word   <= word_q;
       for (int i = 0; i < WORD_BLOCKS; i++) begin
-        out_word_q.blk[i] <= round_q[drain_sel_q][int'(word_q)*WORD_BLOCKS+i];
+        out_word_q.blk[i] <= drain_pad[int'(word_q)*WORD_BLOCKS+i];
       end
     end
   end

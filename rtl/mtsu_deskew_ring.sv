@@ -32,6 +32,7 @@ module mtsu_deskew_ring
 );
 
   localparam int LIMIT = CFG.deskew_depth + FAULT_MARGIN;
+  localparam int SLOT_SPAN = 2 ** SLOT_W;
   localparam logic [DEPTH_W-1:0] AGE_NONE = '1;
 
   function automatic logic [ADDR_W-1:0] ring_base(input int slot);
@@ -64,8 +65,17 @@ module mtsu_deskew_ring
   logic [SLOTS-1:0]              over_d;
   logic [SLOTS-1:0]              wr_hit;
 
-  assign waddr = wr_ptr_q[wr_slot];
-  assign raddr = rd_ptr_q[rd_slot];
+  // Pointers are padded to the slot number's range, so no read passes their
+  // end. The RAM address then stays inside the bank for any slot number.
+  always_comb begin
+    logic [SLOT_SPAN-1:0][ADDR_W-1:0] wr_ptr_pad;
+    logic [SLOT_SPAN-1:0][ADDR_W-1:0] rd_ptr_pad;
+
+    wr_ptr_pad = {{((SLOT_SPAN - SLOTS) * ADDR_W) {1'b0}}, wr_ptr_q};
+    rd_ptr_pad = {{((SLOT_SPAN - SLOTS) * ADDR_W) {1'b0}}, rd_ptr_q};
+    waddr      = wr_ptr_pad[wr_slot];
+    raddr      = rd_ptr_pad[rd_slot];
+  end
 
   // ==========================================================================
   // Next state

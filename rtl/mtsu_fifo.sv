@@ -23,8 +23,10 @@ module mtsu_fifo #(
 );
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int SPAN   = 2 ** ADDR_W;
 
-  logic [WIDTH-1:0]  mem_q [DEPTH];
+  logic [WIDTH-1:0]  mem_q   [DEPTH];
+  logic [WIDTH-1:0]  mem_pad [SPAN];
   logic [ADDR_W-1:0] wr_q;
   logic [ADDR_W-1:0] rd_q;
   logic [CNT_W-1:0]  count_q;
@@ -33,7 +35,7 @@ module mtsu_fifo #(
 
   assign in_ready  = (count_q != CNT_W'(DEPTH));
   assign out_valid = (count_q != '0);
-  assign out_data  = mem_q[rd_q];
+  assign out_data  = mem_pad[rd_q];
   assign count     = count_q;
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;
@@ -65,6 +67,15 @@ module mtsu_fifo #(
   always_ff @(posedge clk) begin
     if (push) begin
       mem_q[wr_q] <= in_data;
+    end
+  end
+
+  // read padded to the pointer's range, so no read passes its end
+  for (genvar i = 0; i < SPAN; i++) begin : g_pad
+    if (i < DEPTH) begin : g_entry
+      assign mem_pad[i] = mem_q[i];
+    end else begin : g_zero
+      assign mem_pad[i] = '0;
     end
   end
 

@@ -27,8 +27,10 @@ module mtsu_fifo_reg #(
   // steer multiplexers and never feed a counter's carry chain.
   localparam int TAIL_DEPTH = DEPTH - 1;
   localparam int ADDR_W = (TAIL_DEPTH > 1) ? $clog2(TAIL_DEPTH) : 1;
+  localparam int TAIL_SPAN = 2 ** ADDR_W;
 
   logic [ WIDTH-1:0] mem_q      [TAIL_DEPTH];
+  logic [ WIDTH-1:0] tail_pad   [ TAIL_SPAN];
   logic [ADDR_W-1:0] wr_q;
   logic [ADDR_W-1:0] rd_q;
   logic [ DEPTH-1:0] fill_q;
@@ -95,9 +97,18 @@ module mtsu_fifo_reg #(
   // Head register
   // ==========================================================================
 
+  // tail read padded to the pointer's range, so no read passes its end
+  for (genvar i = 0; i < TAIL_SPAN; i++) begin : g_tail_pad
+    if (i < TAIL_DEPTH) begin : g_entry
+      assign tail_pad[i] = mem_q[i];
+    end else begin : g_pad
+      assign tail_pad[i] = '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (head_load && (tail_valid || in_valid)) begin
-      head_q <= tail_valid ? mem_q[rd_q] : in_data;
+      head_q <= tail_valid ? tail_pad[rd_q] : in_data;
     end
   end
 

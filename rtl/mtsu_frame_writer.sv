@@ -50,6 +50,7 @@ module mtsu_frame_writer
   localparam int QUEUE_DEPTH = 4;
   localparam int QPTR_W = $clog2(QUEUE_DEPTH);
   localparam int QCNT_W = QPTR_W + 1;
+  localparam int WINDOW_SPAN = 2 ** LCNT_W;
 
   // shortest frame limit, so the start word can never be truncated
   localparam logic [LEN_W-1:0] MIN_MAX_LEN = LEN_W'(64);
@@ -210,15 +211,20 @@ module mtsu_frame_writer
   // ==========================================================================
 
   lane_t        [2*BEAT_LANES-1:0] window;
+  lane_t        [ WINDOW_SPAN-1:0] seg_pad;
   logic         [      LCNT_W-1:0] total;
+
+  // The segment is padded to the lane count's range and read with a wrapping
+  // index, so no read passes its end. Padding lanes fill the window with zero.
+  assign seg_pad = {{((WINDOW_SPAN - BEAT_LANES) * LANE_BITS) {1'b0}}, seg_old_q};
 
   always_comb begin
     window = '0;
     for (int k = 0; k < 2 * BEAT_LANES; k++) begin
       if (k < int'(fill_q)) begin
         window[k] = acc_q[k];
-      end else if ((k - int'(fill_q)) < BEAT_LANES) begin
-        window[k] = seg_old_q[k-int'(fill_q)];
+      end else begin
+        window[k] = seg_pad[LCNT_W'(k)-LCNT_W'(fill_q)];
       end
     end
   end

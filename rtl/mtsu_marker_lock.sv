@@ -28,6 +28,7 @@ module mtsu_marker_lock
   localparam int MISS_W = 2;
   localparam int MISS_MAX = 3;
   localparam int SLOT_IDX_W = $clog2(SLOTS);
+  localparam int LANE_SPAN = 2 ** PCS_W;
 
   // blocks after a marker in which a later round window still counts for it
   localparam int EARLY_BLOCKS = CFG.deskew_depth + FAULT_MARGIN;
@@ -220,6 +221,12 @@ module mtsu_marker_lock
         !(s3_valid_q && (slot == SLOT_IDX_W'(s)) && s3_hit_q);
   end
 
+  // Held flags are padded to the lane number's range and read as held past
+  // the table, so no read passes their end and such a lane never promotes.
+  logic [LANE_SPAN-1:0] held_pad;
+
+  assign held_pad = {{(LANE_SPAN - PCS_LANES) {1'b1}}, port_held};
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic sel;
     logic new_cand;
@@ -236,7 +243,7 @@ module mtsu_marker_lock
       end else if (new_cand) begin
         cand_free_q[s] <= s3_hit_free_q;
       end else begin
-        cand_free_q[s] <= !port_held[cand_lane_q[s]];
+        cand_free_q[s] <= !held_pad[cand_lane_q[s]];
       end
     end
 
