@@ -39,8 +39,8 @@ foreach word $sources {
 }
 
 # The RAM wrapper instantiates the register-file macros, which link to their
-# Liberty cells. The clock gate becomes the library's integrated gate.
-read_rtl -top $top -blackbox mtsu_clk_gate -boxes_by_parameters {*}$read_words
+# Liberty cells.
+read_rtl -top $top -boxes_by_parameters {*}$read_words
 set_thread_count $threads
 read_sdc $sdc_file
 

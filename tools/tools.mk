@@ -12,7 +12,7 @@ MACRO_MODELS := $(shell cat rtl/models/mtsu_models.f)
 
 # synthesis elaboration check of the default build
 ELAB_CMD := gatesyn lint --top mtsu_build --rules chip --no-latches \
-            --blackbox mtsu_clk_gate $(addprefix --blackbox ,$(MACRO_CELLS)) \
+            $(addprefix --blackbox ,$(MACRO_CELLS)) \
             $(addprefix --ours ,$(MACRO_MODELS)) -f rtl/mtsu.f syn/mtsu_build.sv
 
 # synthesis and its timing reports
