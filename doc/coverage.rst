@@ -55,7 +55,7 @@ assertions with their checker state and, in ``mtsu_ram_1r1w``, the parity
 injection hook ``flip_bit``. Nothing in them is built for synthesis. Three
 files are excluded whole, because the simulator counts no line in them:
 ``mtsu_pkg`` (declarations and constant functions), ``mtsu_top`` (instances
-and wiring) and ``mtsu_clk_gate`` (not instantiated in this release).
+and wiring) and ``mtsu_ram_tile`` (one macro instance).
 
 1.4 Cover points
 ----------------

@@ -15,10 +15,10 @@ it is equivalent to the design. ``make mutants`` runs the whole table.
 
 ``dv/mutants/draw.py`` reads every unit RTL file, that is every file in
 ``rtl/`` except the package, the wrappers (``mtsu_sync``, ``mtsu_rst_sync``,
-``mtsu_cdc_fifo``, ``mtsu_fifo``, ``mtsu_ram_1r1w``, ``mtsu_clk_gate``) and
-the two assembly levels ``mtsu_port`` and ``mtsu_top``. A candidate line is a
-complete assignment, return or ``if`` condition on one line, outside the
-assertion section under ```ifndef SYNTHESIS``. Declarations, comments,
+``mtsu_cdc_fifo``, ``mtsu_fifo``, ``mtsu_ram_1r1w``) and the two assembly
+levels ``mtsu_port`` and ``mtsu_top``. A candidate line is a complete
+assignment, return or ``if`` condition on one line, outside the assertion
+section under ```ifndef SYNTHESIS``. Declarations, comments,
 instance connections, loop headers and lines that name the reset are not
 candidates. The draw depends on the text it reads, so it can be repeated
 only against the RTL as it stood when the table was drawn.

@@ -39,8 +39,7 @@ UNITS = [
     ("Frame output",     ["mtsu_frame_*"]),
     ("Registers",        ["mtsu_regs*", "mtsu_axil_slave"]),
     ("Shared blocks",    ["mtsu_fifo", "mtsu_cdc_fifo", "mtsu_ram_1r1w",
-                          "mtsu_sync", "mtsu_rst_sync", "mtsu_clk_gate",
-                          "mtsu_pkg"]),
+                          "mtsu_sync", "mtsu_rst_sync", "mtsu_pkg"]),
     ("Top level",        ["mtsu_port", "mtsu_top"]),
 ]
 

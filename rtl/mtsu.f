@@ -2,7 +2,6 @@ rtl/mtsu_pkg.sv
 rtl/mtsu_sync.sv
 rtl/mtsu_sync_neg.sv
 rtl/mtsu_rst_sync.sv
-rtl/mtsu_clk_gate.sv
 rtl/mtsu_ram_tile.sv
 rtl/mtsu_ram_1r1w.sv
 rtl/mtsu_cdc_fifo.sv

@@ -16,7 +16,7 @@ SCRATCH = os.path.join(ROOT, "build", "mutants", "draw")
 
 WRAPPERS = {"mtsu_pkg", "mtsu_sync", "mtsu_rst_sync", "mtsu_cdc_fifo",
             "mtsu_fifo", "mtsu_fifo_reg", "mtsu_ram_1r1w", "mtsu_ram_tile",
-            "mtsu_clk_gate", "mtsu_sync_neg", "mtsu_port", "mtsu_top"}
+            "mtsu_sync_neg", "mtsu_port", "mtsu_top"}
 
 HEADER = """\
 # ============================================================================
