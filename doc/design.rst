@@ -552,7 +552,9 @@ lock, a lane whose first marker after block lock leads the others waits one
 more marker interval, which at a deskew depth of 128 takes the lane fault
 recovery past two intervals. The early flag is set only when the lane is
 free, and the lane is tested against ``port_held`` again, one cycle late,
-before the lock. After a reset no slot is locked and no window opens, so the
+before the lock. That test reads ``port_held`` padded with ones to 32 lanes,
+so the candidate lane number always selects a flag and a number past 19
+counts as held. After a reset no slot is locked and no window opens, so the
 first lock of every slot takes two markers.
 
 4.3 Deskew buffers
@@ -574,7 +576,10 @@ lane and at most once per core cycle, so writes never compete. A bank holds
 five rings, one per slot, of D + 8 entries each, where D is
 ``CFG.deskew_depth``. Ring s occupies addresses s(D + 8) to s(D + 8) + D + 7,
 and its pointers wrap by comparison with the last address of the ring. The
-following table gives the bank sizes of the tested builds.
+write and read addresses are selected by slot number from the five ring
+pointers padded with zeros to eight, so the select never passes the last ring
+and the bank keeps its size. The following table gives the bank sizes of the
+tested builds.
 
 ===== =========== ============== =============
 D     Ring        Bank entries   Bank bits
@@ -645,7 +650,10 @@ every occupancy by one and records the occupancies before the decrement as
 the depths of the round. The reader then reads slot s of every bank in its
 cycle s, and one cycle later places the four blocks by lane number into one
 half of a double-buffered round register. A round takes five read cycles, so
-a round can be taken every five cycles against one arriving every 7.36.
+a round can be taken every five cycles against one arriving every 7.36. The
+depths are selected by slot number, and the blocks of an output word by word
+number, from copies padded with zeros to eight slots and eight words, so
+neither select passes the end of its array.
 
 The round whose last word is being loaded into the output register frees
 its half in that same cycle, because the first placement of the next round
@@ -1241,8 +1249,10 @@ word adds up to four 8-byte lanes to the open frame (its data blocks and the
 bytes of its terminate block), and a word that ends one frame and starts the
 next also hands up to three lanes to the new frame. The writer packs these
 lanes behind the lanes already held and emits a beat whenever four lanes are
-full, and the partial last beat at the frame's end. Beats beyond the last byte
-are don't-care and are masked by ``tkeep``.
+full, and the partial last beat at the frame's end. The lanes of a word are
+taken from a copy padded with zeros to eight lanes by a three-bit index that
+wraps, so the select never passes the end of the word. Beats beyond the last
+byte are don't-care and are masked by ``tkeep``.
 
 A word can complete two beats at a frame's end, but the frame buffer takes one
 write per cycle, so beats pass through a write queue of four entries. The end
@@ -1366,6 +1376,11 @@ Stamp FIFO        16                      128     ``mtsu_fifo_reg``
 Descriptor fetch  4                       146     ``mtsu_fifo``
 Output FIFO       4                       417     ``mtsu_fifo_reg``
 ================= ======================= ======= =================================
+
+``mtsu_fifo_reg`` keeps DEPTH - 1 entries behind its head register (15 in the
+stamp FIFO). Both FIFOs read their entries through a copy padded with zeros
+to a power of two, so a depth that is not one never lets the read pointer
+select past the last entry.
 
 4.7.7 Rates
 ~~~~~~~~~~~
