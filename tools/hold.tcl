@@ -19,6 +19,22 @@ link_design $top
 read_sdc $sdc_file
 
 report_checks -path_delay min -group_path_count 10 > $out_dir/hold_paths.rpt
+
+# hold of the paths that each clock captures from the others, as the
+# crossing reports of synthesis give their setup
+foreach clock [all_clocks] {
+  set others {}
+  foreach other [all_clocks] {
+    if {[get_full_name $other] ne [get_full_name $clock]} {
+      lappend others $other
+    }
+  }
+  if {[llength $others] > 0} {
+    report_checks -path_delay min -from $others -to $clock -group_path_count 4 \
+      > $out_dir/hold_crossing_[get_full_name $clock].rpt
+  }
+}
+
 set summary [open $out_dir/hold.txt w]
 # the query answers in seconds
 puts $summary "whs [expr {[sta::worst_slack_cmd min] * 1e12}]"

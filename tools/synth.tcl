@@ -73,6 +73,21 @@ foreach clock [all_clocks] {
     > $out_dir/internal_$name.rpt
 }
 
+# Paths that each clock captures from the others, of which only the
+# Gray-coded crossings are timed
+foreach clock [all_clocks] {
+  set name [get_full_name $clock]
+  set others {}
+  foreach other [all_clocks] {
+    if {[get_full_name $other] ne $name} {
+      lappend others $other
+    }
+  }
+  if {[llength $others] > 0} {
+    report_checks -from $others -to $clock -path_count 4 > $out_dir/crossing_$name.rpt
+  }
+}
+
 # worst paths out of and into the macros
 set macros [get_cells -hierarchical -quiet -filter "is_macro"]
 if {[llength $macros] > 0} {

@@ -23,6 +23,12 @@ def first_path(text):
     return start, end, slack, levels
 
 
+def sta_slacks(text):
+    """Slacks of an OpenSTA report in full format."""
+    return [float(value) for value in
+            re.findall(r"^\s*(-?\d+\.\d+)\s+slack \((?:MET|VIOLATED)\)", text, re.M)]
+
+
 def figure(text, key):
     match = re.search(rf"^{key}\s+(\S+)", text, re.M)
     return match.group(1) if match else "-"
@@ -36,7 +42,7 @@ def main():
         run = root / top
         results = read(run / "results.rpt")
         if not results:
-            rows.append((top, "failed") + ("-",) * 6)
+            rows.append((top, "failed") + ("-",) * 8)
             continue
 
         note = re.search(r"\[FLOW-040\] (.*)", read(run / "synth.log"))
@@ -61,6 +67,17 @@ def main():
                     table[clock] = path[2]
                     worst.append((top, f"{clock} {kind}") + path)
 
+        # paths between clocks, timed only where an exception bounds them
+        crossing = []
+        for report in sorted(run.glob("crossing_*.rpt")):
+            path = first_path(read(report))
+            if path:
+                crossing.append(path[2])
+                worst.append((top, f"{report.stem[len('crossing_'):]} crossing") + path)
+        crossing_hold = []
+        for report in sorted(run.glob("hold_crossing_*.rpt")):
+            crossing_hold.extend(sta_slacks(read(report)))
+
         core = slacks.get("clk")
         lane = [value for clock, value in slacks.items() if clock.startswith("lane_clk")]
         hold = figure(read(run / "hold.txt"), "whs")
@@ -75,15 +92,18 @@ def main():
             f"{min(internal.values()):.0f}" if internal else "-",
             estimate,
             hold,
+            f"{min(crossing):.0f}" if crossing else "-",
+            f"{min(crossing_hold):.0f}" if crossing_hold else "-",
         ))
 
     head = ("unit", "cells", "area um2", "setup clk", "setup lane", "reg-reg",
-            "estimate", "hold FF")
+            "estimate", "hold FF", "cross SS", "cross FF")
     widths = [max(len(str(row[i])) for row in rows + [head]) for i in range(len(head))]
     for row in [head] + rows:
         print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
     print("slacks in ps: setup at SS with ideal clocks (all paths, core and lane clocks,")
-    print("register to register), setup by the layout estimate, hold at FF")
+    print("register to register), setup by the layout estimate, hold at FF, and setup")
+    print("and hold of the paths between clocks (cross, '-' where none is timed)")
 
     with open(root / "worst_paths.txt", "w") as out:
         for top, clock, start, end, slack, levels in worst:
