@@ -30,18 +30,17 @@ foreach port [get_ports -quiet lane_clk*] {
 }
 
 # ----------------------------------------------------------------------------
-# Clock groups
+# Lane clock groups
 # ----------------------------------------------------------------------------
 
-# Every lane clock is asynchronous to the core clock and to the other lanes.
-# Crossings use the two-flop synchronizers and Gray-pointer FIFOs only, whose
-# own timing is bounded by design rather than by a path constraint.
-if {[llength $lane_clocks] > 0} {
-  set groups [list -group [get_clocks clk]]
+# The lane clocks are asynchronous to each other, and no Gray-coded value
+# passes between two lanes.
+if {[llength $lane_clocks] > 1} {
+  set groups {}
   foreach lane_clock $lane_clocks {
     lappend groups -group [get_clocks $lane_clock]
   }
-  set_clock_groups -asynchronous -name core_lane_async {*}$groups
+  set_clock_groups -asynchronous -name lane_async {*}$groups
 }
 
 # ----------------------------------------------------------------------------
@@ -75,6 +74,7 @@ set min_share 0.2
 
 # lane inputs and the lane cycle count, in their own lane clock
 set lane_ports {}
+set lane_inputs [dict create]
 foreach index $lane_indexes {
   set inputs [get_ports -quiet "lane_valid\[$index\]"]
   if {[llength $inputs] == 0} {
@@ -86,6 +86,7 @@ foreach index $lane_indexes {
   set_input_delay -clock lane_clk_$index -max [expr {$max_share * $lane_period}] $inputs
   set_input_delay -clock lane_clk_$index -min [expr {$min_share * $lane_period}] $inputs
   lappend lane_ports {*}$inputs
+  dict set lane_inputs lane_clk_$index $inputs
 
   set outputs [get_ports -quiet lane_gray*]
   if {[llength $outputs] > 0} {
@@ -126,4 +127,50 @@ if {[llength $core_inputs] > 0} {
 if {[llength $core_outputs] > 0} {
   set_output_delay -clock clk -max [expr {$max_share * $core_period}] $core_outputs
   set_output_delay -clock clk -min [expr {$min_share * $core_period}] $core_outputs
+}
+
+# ----------------------------------------------------------------------------
+# Lane and core crossings
+# ----------------------------------------------------------------------------
+
+# Gray-coded values cross between each lane clock and the core clock: the
+# lane cycle count into the tracker, the write and read pointers of the
+# lane FIFO and the header error counts. The bits of a sample must settle
+# within one core period of each other, or the synchronizer can see a value
+# more than one code step away, so these paths are bounded to one core
+# period at setup and to zero at hold, on the data path alone.
+#
+# Every other path between the two clocks is false. It ends in a one-bit
+# synchronizer, a toggle handshake whose data is held until acknowledged,
+# or FIFO storage read only after its write pointer has crossed.
+#
+# A false path between the clocks would also cover, and outrank, the Gray
+# bounds. The exceptions therefore name the lane side of each crossing:
+# its Gray registers, whose names hold "gray" (the counters and pointers
+# that launch a code and the synchronizer that takes the read pointer),
+# and its other registers and inputs. Only lane registers are named,
+# because synthesis keeps every register that a constraint names apart.
+if {[llength $lane_clocks] > 0} {
+  set core_clock [get_clocks clk]
+
+  foreach lane_clock $lane_clocks {
+    set gray {}
+    set other [dict get $lane_inputs $lane_clock]
+    foreach register [all_registers -clock $lane_clock] {
+      if {[string match *gray* [get_full_name $register]]} {
+        lappend gray $register
+      } else {
+        lappend other $register
+      }
+    }
+
+    if {[llength $gray] > 0} {
+      set_max_delay -ignore_clock_latency $core_period -from $gray -to $core_clock
+      set_min_delay -ignore_clock_latency 0 -from $gray -to $core_clock
+      set_max_delay -ignore_clock_latency $core_period -from $core_clock -to $gray
+      set_min_delay -ignore_clock_latency 0 -from $core_clock -to $gray
+    }
+    set_false_path -from $other -to $core_clock
+    set_false_path -from $core_clock -to $other
+  }
 }
