@@ -848,6 +848,9 @@ Sampling
 ~~~~~~~~
 
 The Gray count passes a two-stage ``mtsu_sync`` and is converted to binary.
+The constraints bound the path from the lane's Gray register to the first
+synchronizer stage to one core period, so that every sample is one of two
+adjacent codes.
 The value that leaves the synchronizer in the cycle after core edge k + 1 was
 sampled at edge k, and ``tb`` is registered once so that each count is paired
 with E(k), the time base of its own sampling edge. Each sample is classified
@@ -879,19 +882,22 @@ four partial products and summed in 16-bit digits. F passes an operand
 register first, so P follows F by eight cycles. The rate word is registered on
 entry and reaches P eight cycles after it changes on ``rate``. A change of the
 rate word therefore rescales P without disturbing the fit. Because e is read
-as cycles, the integral gain is scaled by 1 / ``rate`` (about 0.575).
+as cycles, the integral gain is scaled by 1 / ``rate`` (about 0.575). Both
+operand registers are duplicated, with one copy of F for each byte of the
+rate and one copy of the rate for each byte of F, so that every operand bit
+drives a single group of products.
 
 The time base difference is taken from the low 24 bits of ``tb``, so the fit
 follows the published time base exactly, including its truncation to 16
 fraction bits.
 
-Each loop add is a single 24-bit stage with nothing ahead of it. Steps are
-classified by comparing the count with the previous count and its
-successor, and in the same stage the increment less the correction
-(P − (E(k) − E(k−1)) or −(E(k) − E(k−1))) is selected and registered. The P
-used there is therefore one cycle older than in the phase add, which a
-period that moves by parts per billion does not notice. The increment is
-zero while the loop is held.
+Each loop add is a single 24-bit stage with nothing ahead of it. Each count
+is compared with the previous count and its successor in the stage that
+converts it to binary. The next stage classifies the step from the two
+results, and selects and registers the increment less the correction
+(P − (E(k) − E(k−1)) or −(E(k) − E(k−1))). The P used there is therefore
+one cycle older than in the phase add, which a period that moves by parts
+per billion does not notice. The increment is zero while the loop is held.
 
 Outputs
 ~~~~~~~
@@ -994,12 +1000,13 @@ rate passes the multiply. The testbench also checks the recovery from a Gray
 jump, a 100 µs stopped clock (no jump), a 100 µs lane reset and a core reset
 in mid-run, each followed by a new fit within the same limits.
 
-The unit alone has been synthesized at the slow corner. Under ideal clocks
-with wire loads by fan-out it meets the clock by 45 ps (+53 ps by the layout
-estimate). In the whole design the nibble products miss by 31 ps, on the
-fan-out of the frequency operand register, which synthesis leaves unbuffered
-in that view. The layout estimate of the whole design meets the clock on
-every tracker path.
+The unit alone has been synthesized at the slow corner
+(``make synth-units``), with 7,028 cells in 1,291 um^2. Under ideal clocks
+with wire loads by fan-out it meets the clock by 133 ps (+214 ps by the
+layout estimate), and hold at the fast corner by 31 ps. In the whole design
+(``make synth``) the worst tracker path meets the clock by 15 ps in the same
+view, on the increment select of the classification stage, and the layout
+estimate meets it on every tracker path.
 
 4.6 Stamp calculator
 --------------------

@@ -46,6 +46,9 @@ module mtsu_lane_tracker
   localparam int MR_W = 32;
   localparam int MP_W = MF_W + MR_W;
   localparam int MP_FRAC = (MF_W - 1) + (MR_W - 1);
+  localparam int F_BYTES = MF_W / 8;
+  localparam int R_BYTES = MR_W / 8;
+  localparam int F_NIBBLES = MF_W / 4;
 
   localparam int RESID_SHIFT = 10;
   localparam int SETTLE_W = 20;
@@ -79,16 +82,22 @@ module mtsu_lane_tracker
   // Input registers
   // ==========================================================================
 
-  trk_cfg_t            cfg_q;
-  logic     [MR_W-1:0] rate_mul_q;
+  trk_cfg_t cfg_q;
+
+  // One copy of the rate operand per frequency byte of the period
+  // multiply, kept apart in synthesis to bound its fan-out.
+  (* keep *)
+  logic [F_BYTES-1:0][MR_W-1:0] rate_mul_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_q      <= TRK_CFG_DEFAULT;
       rate_mul_q <= '0;
     end else begin
-      cfg_q      <= trk_cfg;
-      rate_mul_q <= rate[RATE_FRAC_W:RATE_FRAC_W-MR_W+1];
+      cfg_q <= trk_cfg;
+      for (int b = 0; b < F_BYTES; b++) begin
+        rate_mul_q[b] <= rate[RATE_FRAC_W:RATE_FRAC_W-MR_W+1];
+      end
     end
   end
 
@@ -101,8 +110,11 @@ module mtsu_lane_tracker
   logic [  PRIME-1:0] prime_q;
   logic               v1_q;
   logic [CYCLE_W-1:0] cnt1_q;
+  logic               adv1_q;
+  logic               same1_q;
   logic [  SEG_W-1:0] elo1_q;
   logic [  SEG_W-1:0] ndelta1_q;
+  logic [CYCLE_W-1:0] cnt_in;
 
   mtsu_sync #(
       .WIDTH (CYCLE_W),
@@ -114,21 +126,29 @@ module mtsu_lane_tracker
       .q    (gray_sync)
   );
 
+  assign cnt_in = gray2bin(gray_sync);
+
   // The synchronizer output in the cycle after edge k + 1 holds the count
-  // sampled at edge k, so the time base is delayed one cycle to match.
+  // sampled at edge k, so the time base is delayed one cycle to match. Each
+  // sample is compared with the last one here, so that the classification
+  // stage only selects.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tb_lo_q <= '0;
       prime_q <= '0;
       v1_q    <= 1'b0;
       cnt1_q    <= '0;
+      adv1_q    <= 1'b0;
+      same1_q   <= 1'b0;
       elo1_q    <= '0;
       ndelta1_q <= '0;
     end else begin
       tb_lo_q <= tb[SEG_W-1:0];
       prime_q <= {prime_q[PRIME-2:0], 1'b1};
       v1_q    <= prime_q[PRIME-1];
-      cnt1_q    <= gray2bin(gray_sync);
+      cnt1_q    <= cnt_in;
+      adv1_q    <= cnt_in == CYCLE_W'(cnt1_q + 1'b1);
+      same1_q   <= cnt_in == cnt1_q;
       elo1_q    <= tb_lo_q;
       ndelta1_q <= elo1_q - tb_lo_q;
     end
@@ -143,7 +163,6 @@ module mtsu_lane_tracker
   logic                 same2_q;
   logic                 jump2_q;
   logic   [CYCLE_W-1:0] cnt2_q;
-  logic   [CYCLE_W-1:0] cnt2_next_q;
   logic   [  SEG_W-1:0] elo2_q;
   phase_t               period_q;
   phase_t               base2_q;
@@ -152,35 +171,33 @@ module mtsu_lane_tracker
   logic                 adv;
   logic                 same;
 
-  // Steps are classified by equality with the last count and its successor.
+  // Steps are classified from the comparisons made in the sampling stage.
   // The loop increment less the correction is selected here, a stage early,
   // so that only one add follows in the loop. It therefore takes the period
   // one cycle older, which makes no difference to a period that moves by
   // parts per billion.
   assign both       = v1_q && v2_q;
-  assign adv        = both && (cnt1_q == cnt2_next_q);
-  assign same       = both && (cnt1_q == cnt2_q);
+  assign adv        = both && adv1_q;
+  assign same       = both && same1_q;
   assign ndelta1_ph = phase_t'({ndelta1_q[PH_W-3:0], 2'b00});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v2_q        <= 1'b0;
-      adv2_q      <= 1'b0;
-      same2_q     <= 1'b0;
-      jump2_q     <= 1'b0;
-      cnt2_q      <= '0;
-      cnt2_next_q <= '0;
-      elo2_q      <= '0;
-      base2_q     <= '0;
+      v2_q    <= 1'b0;
+      adv2_q  <= 1'b0;
+      same2_q <= 1'b0;
+      jump2_q <= 1'b0;
+      cnt2_q  <= '0;
+      elo2_q  <= '0;
+      base2_q <= '0;
     end else begin
-      v2_q        <= v1_q;
-      adv2_q      <= adv;
-      same2_q     <= same;
-      jump2_q     <= both && !adv && !same;
-      cnt2_q      <= cnt1_q;
-      cnt2_next_q <= cnt1_q + 1'b1;
-      elo2_q      <= elo1_q;
-      base2_q     <= adv ? period_q + ndelta1_ph : ndelta1_ph;
+      v2_q    <= v1_q;
+      adv2_q  <= adv;
+      same2_q <= same;
+      jump2_q <= both && !adv && !same;
+      cnt2_q  <= cnt1_q;
+      elo2_q  <= elo1_q;
+      base2_q <= adv ? period_q + ndelta1_ph : ndelta1_ph;
     end
   end
 
@@ -458,11 +475,12 @@ module mtsu_lane_tracker
   // first and joined into byte by byte products, then into bytes of the
   // frequency times halves of the rate, paired into four 16-bit partial
   // products, then summed in 16-bit digits.
-  localparam int F_BYTES = MF_W / 8;
-  localparam int R_BYTES = MR_W / 8;
-  localparam int F_NIBBLES = MF_W / 4;
 
-  logic [     MF_W-1:0]                    mul_f_q;
+  // One copy of the frequency operand per rate byte. The keep stops
+  // synthesis from merging the copies back into one register with a
+  // fan-out of about 40.
+  (* keep *)
+  logic [  R_BYTES-1:0][   MF_W-1:0]       mul_f_q;
   logic [F_NIBBLES-1:0][R_BYTES-1:0][11:0] nibble_q;
   logic [  F_BYTES-1:0][R_BYTES-1:0][15:0] byte_q;
   logic [         23:0]                    q00_q;
@@ -509,14 +527,16 @@ module mtsu_lane_tracker
       res2_q   <= '0;
       res3_q   <= '0;
     end else begin
-      // The frequency operand has a register of its own, so that the
+      // The frequency operand has registers of its own, so that the
       // integrator flops do not also drive the whole multiplier.
-      mul_f_q <= freq_res[FREQ_FRAC_W:FREQ_FRAC_W-MF_W+1];
+      for (int k = 0; k < R_BYTES; k++) begin
+        mul_f_q[k] <= freq_res[FREQ_FRAC_W:FREQ_FRAC_W-MF_W+1];
+      end
 
       // nibble by byte products
       for (int i = 0; i < F_NIBBLES; i++) begin
         for (int k = 0; k < R_BYTES; k++) begin
-          nibble_q[i][k] <= mul_f_q[4*i+:4] * rate_mul_q[8*k+:8];
+          nibble_q[i][k] <= mul_f_q[k][4*i+:4] * rate_mul_q[i/2][8*k+:8];
         end
       end
 
