@@ -1589,6 +1589,15 @@ ARREADY is high while the reads in the pipeline plus those held in the
 response register and FIFO number fewer than five, so the pipeline never
 stalls and one read per cycle is taken while RREADY is high.
 
+AWREADY, WREADY and ARREADY are each a room register ANDed with ``rst_n``.
+The room registers are loaded with the buffer levels that will hold after
+the transfers of the current cycle, so no count or compare lies between a
+register and a ready output. They are set in reset, when the buffers are
+empty, and the reset gate alone keeps the ports closed until the release.
+This keeps the first access after reset in the first cycle, because a
+register cleared by the synchronized reset could not rise before the
+second cycle.
+
 Counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -55,6 +55,13 @@ module mtsu_axil_slave
   logic [     STRB_W-1:0] w_out_strb;
   logic [   WR_CNT_W-1:0] aw_count;
   logic [   WR_CNT_W-1:0] w_count;
+  logic                   aw_room_q;
+  logic                   w_room_q;
+  logic                   aw_push;
+  logic                   w_push;
+
+  assign aw_push = axil_req.awvalid && axil_rsp.awready;
+  assign w_push  = axil_req.wvalid && axil_rsp.wready;
 
   mtsu_fifo #(
       .WIDTH(AXIL_ADDR_W),
@@ -63,7 +70,7 @@ module mtsu_axil_slave
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (axil_req.awvalid),
+      .in_valid (aw_push),
       .in_ready (aw_in_ready),
       .in_data  (axil_req.awaddr),
       .out_valid(aw_out_valid),
@@ -79,7 +86,7 @@ module mtsu_axil_slave
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (axil_req.wvalid),
+      .in_valid (w_push),
       .in_ready (w_in_ready),
       .in_data  ({axil_req.wstrb, axil_req.wdata}),
       .out_valid(w_out_valid),
@@ -87,6 +94,20 @@ module mtsu_axil_slave
       .out_data ({w_out_strb, w_out_data}),
       .count    (w_count)
   );
+
+  // Buffer room is registered from the level after this cycle's transfers,
+  // so each ready output is one flop and the reset gate. The buffers are
+  // empty in reset, so the flops are set then and the ports accept in the
+  // first cycle after the release.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_room_q <= 1'b1;
+      w_room_q  <= 1'b1;
+    end else begin
+      aw_room_q <= (aw_count + WR_CNT_W'(aw_push) - WR_CNT_W'(wr_valid)) != WR_CNT_W'(WR_DEPTH);
+      w_room_q  <= (w_count + WR_CNT_W'(w_push) - WR_CNT_W'(wr_valid)) != WR_CNT_W'(WR_DEPTH);
+    end
+  end
 
   // ==========================================================================
   // Register write and response
@@ -143,18 +164,26 @@ module mtsu_axil_slave
   logic [ R_CNT_W-1:0] r_count;
   logic [RD_CNT_W-1:0] r_held;
   logic [RD_CNT_W-1:0] inflight_q;
-  logic                arready;
+  logic [RD_CNT_W-1:0] r_open_next;
+  logic                ar_room_q;
+  logic                r_taken;
 
-  assign r_held   = RD_CNT_W'(r_count) + RD_CNT_W'(r_valid_q);
-  assign arready  = rst_n && (r_held + inflight_q < RD_CNT_W'(RD_DEPTH));
-  assign rd_valid = axil_req.arvalid && arready;
-  assign rd_addr  = axil_req.araddr;
+  assign r_held = RD_CNT_W'(r_count) + RD_CNT_W'(r_valid_q);
+  assign rd_valid = axil_req.arvalid && axil_rsp.arready;
+  assign rd_addr = axil_req.araddr;
+  assign r_taken = r_valid_q && axil_req.rready;
+
+  // Reads held or in flight after this cycle. A response moving from the
+  // register side into the buffer leaves the sum unchanged.
+  assign r_open_next = r_held + inflight_q + RD_CNT_W'(rd_valid) - RD_CNT_W'(r_taken);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q <= '0;
+      ar_room_q  <= 1'b1;
     end else begin
       inflight_q <= inflight_q + RD_CNT_W'(rd_valid) - RD_CNT_W'(rd_rsp_valid);
+      ar_room_q  <= r_open_next < RD_CNT_W'(RD_DEPTH);
     end
   end
 
@@ -190,10 +219,10 @@ module mtsu_axil_slave
     end
   end
 
-  // buffer levels are implied by the ready signals, and AWPROT and ARPROT
-  // are not checked
+  // the buffers' own ready outputs are replaced by the room flops, and
+  // AWPROT and ARPROT are not checked
   logic unused_slave;
-  assign unused_slave = ^{aw_count, w_count, axil_req.awprot, axil_req.arprot};
+  assign unused_slave = ^{aw_in_ready, w_in_ready, axil_req.awprot, axil_req.arprot};
 
   // ==========================================================================
   // Responses
@@ -201,11 +230,11 @@ module mtsu_axil_slave
 
   always_comb begin
     axil_rsp         = '0;
-    axil_rsp.awready = rst_n && aw_in_ready;
-    axil_rsp.wready  = rst_n && w_in_ready;
+    axil_rsp.awready = rst_n && aw_room_q;
+    axil_rsp.wready  = rst_n && w_room_q;
     axil_rsp.bvalid  = b_valid_q;
     axil_rsp.bresp   = b_resp_q;
-    axil_rsp.arready = arready;
+    axil_rsp.arready = rst_n && ar_room_q;
     axil_rsp.rvalid  = r_valid_q;
     axil_rsp.rresp   = r_resp_q;
     axil_rsp.rdata   = r_data_q;
@@ -249,6 +278,15 @@ module mtsu_axil_slave
     !rst_n ##1 !rst_n |-> !axil_rsp.awready && !axil_rsp.wready && !axil_rsp.arready);
   a_no_response_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !axil_rsp.bvalid && !axil_rsp.rvalid);
+
+  // the room flops track the buffer levels
+  a_aw_room :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_room_q == aw_in_ready);
+  a_w_room :
+  assert property (@(posedge clk) disable iff (!rst_n) w_room_q == w_in_ready);
+  a_ar_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_room_q == (r_held + inflight_q < RD_CNT_W'(RD_DEPTH)));
 
   a_awvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
