@@ -155,7 +155,7 @@ if {[llength $lane_clocks] > 0} {
 
   foreach lane_clock $lane_clocks {
     set gray {}
-    set other [dict get $lane_inputs $lane_clock]
+    set other {}
     foreach register [all_registers -clock $lane_clock] {
       if {[string match *gray* [get_full_name $register]]} {
         lappend gray $register
@@ -170,7 +170,7 @@ if {[llength $lane_clocks] > 0} {
       set_max_delay -ignore_clock_latency $core_period -from $core_clock -to $gray
       set_min_delay -ignore_clock_latency 0 -from $core_clock -to $gray
     }
-    set_false_path -from $other -to $core_clock
+    set_false_path -from [concat $other [dict get $lane_inputs $lane_clock]] -to $core_clock
     set_false_path -from $core_clock -to $other
   }
 }
