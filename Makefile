@@ -18,14 +18,27 @@ ci: lint test elab formal mutants coverage
 # Lint of every shipped build
 # ----------------------------------------------------------------------------
 
+# Each build is its own target, so the builds run side by side under -j.
+# Every build writes its own log, which is printed whole when it fails.
+LINT_JOBS ?= $(shell nproc)
+LINT_OUT  := build/lint
+LINT_RUNS := $(addprefix lint-,$(subst :,-,$(BUILDS)))
+
 lint:
-	@set -e; for b in $(BUILDS); do \
-	  p=$${b%:*}; d=$${b#*:}; \
-	  echo "lint ports=$$p depth=$$d"; \
-	  verilator --lint-only -Wall rtl/mtsu.vlt $(SOURCES) \
-	    --top-module mtsu_build -GPORTS=$$p -GDEPTH=$$d; \
-	  slang -q $(SOURCES) --top mtsu_build -G PORTS=$$p -G DEPTH=$$d; \
-	done
+	@$(MAKE) --no-print-directory -j$(LINT_JOBS) $(LINT_RUNS)
+
+$(LINT_RUNS): lint-%:
+	@mkdir -p $(LINT_OUT)
+	@p=$(word 1,$(subst -, ,$*)); d=$(word 2,$(subst -, ,$*)); \
+	log=$(LINT_OUT)/$*.log; \
+	{ verilator --lint-only -Wall rtl/mtsu.vlt $(SOURCES) \
+	    --top-module mtsu_build -GPORTS=$$p -GDEPTH=$$d && \
+	  slang -q $(SOURCES) --top mtsu_build -G PORTS=$$p -G DEPTH=$$d; } \
+	  > $$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ]; then echo "lint ports=$$p depth=$$d passed"; \
+	else cat $$log; echo "lint ports=$$p depth=$$d FAILED"; exit 1; fi
+
+.PHONY: $(LINT_RUNS)
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests in both simulators
