@@ -5,9 +5,10 @@ Melfi-TSU Formal Proofs
 1. Method
 =========
 
-Four units are proved with SymbiYosys at small sizes: the single-clock FIFO
+Five units are proved with SymbiYosys at small sizes: the single-clock FIFO
 ``mtsu_fifo``, the register slave ``mtsu_axil_slave``, the decoder
-``mtsu_pcs_decode`` and the dual-clock FIFO ``mtsu_cdc_fifo``. Each unit is
+``mtsu_pcs_decode``, the dual-clock FIFO ``mtsu_cdc_fifo`` and the frame
+output ``mtsu_frame_out`` with its writer, committer and reader. Each unit is
 wrapped, unchanged, by a harness in ``formal/`` that drives its inputs, keeps
 a reference state and states the properties. Under the macro ``FORMAL`` the
 inputs are free, and the reset is forced in the first cycle and free after
@@ -27,17 +28,19 @@ property is therefore written twice in its harness, once in that form for
 the prover and once as concurrent SVA for the simulator. The concurrent forms run
 with seed 1, together with the assertions at the end of each unit.
 
-``make formal`` runs every proof and then the four simulation runs. A proof
+``make formal`` runs every proof and then the five simulation runs. A proof
 passes only when SymbiYosys reports PASS. A failure, an unknown result, a
-timeout (120 s per proof) or a tool that cannot run fails the target. Logs
-and a summary are written to ``build/formal``.
+timeout (120 s per proof, 480 s for the frame output) or a tool that cannot
+run fails the target. Logs and a summary are written to ``build/formal``.
 
 2. Proofs
 =========
 
-The following table lists the proofs. All of them are unbounded. The PDR
+The following table lists the proofs. The first five are unbounded. The PDR
 engine of ABC finds an inductive invariant, and the k-induction of the
-dual-clock FIFO closes at depth 16.
+dual-clock FIFO closes at depth 16. The frame output proof is bounded: it
+holds for every input sequence of up to 17 cycles from reset (section
+5).
 
 ===================== =============== ================================= ==================
 Proof (file, task)    Unit            Size                              Engine
@@ -47,6 +50,8 @@ mtsu_fifo.sby, depth4 mtsu_fifo       DEPTH 4, WIDTH 1                  abc pdr
 mtsu_axil_slave.sby   mtsu_axil_slave as built (WR_DEPTH 2, RD_DEPTH 4) abc pdr
 mtsu_pcs_decode.sby   mtsu_pcs_decode as built, descrambler cut         abc pdr
 mtsu_cdc_fifo.sby     mtsu_cdc_fifo   DEPTH 4, WIDTH 1, free clocks     smtbmc yices, k 16
+mtsu_frame_out.sby,   mtsu_frame_out  6 buffer words, 2 descriptors,    abc bmc3, 17
+bmc                                   frames up to 96 bytes             cycles
 ===================== =============== ================================= ==================
 
 3. Properties
@@ -159,6 +164,50 @@ slots                Every stored word still to be read is unmarked, except the 
 mark_inside          The marked word, while unread, lies between the two pointers
 ==================== ================================================================
 
+3.5 Frame output
+----------------
+
+Frame starts are numbered from zero after each reset, as the decoder numbers
+them, and the frame whose number equals a free constant is followed through
+the unit. Every data lane carries two marks in its low bits: one for a lane
+of the followed frame and one for a lane of a frame started after it. The
+stamp of start n is presented in start order, never before its start, with
+status valid and the same two marks in its ``frac`` field. The expected
+length of the followed frame is rebuilt from its input words and cut at the
+maximum frame length. A pulse on ``drop`` belongs to the frame that was open
+in the writer, which is the frame open before the input word of two cycles
+earlier. The following table lists the properties.
+
+==================== ================================================================
+Property             Statement
+==================== ================================================================
+stamp_valid          Every first beat on the stream carries status valid
+own_stamp            The marks in ``frac`` of every first beat equal the marks of its
+                     data, so the followed frame carries its own stamp and no other
+                     frame carries it
+tag_beat             The followed frame starts on the stream only after its end was
+                     written, when it was neither dropped nor cancelled, not yet
+                     delivered and no newer frame had started. Each later beat
+                     follows its own previous beat, and the last beat closes the
+                     expected beat count, TKEEP and ``trunc``
+tag_whole            Between the first and the last beat of the followed frame,
+                     every beat accepted belongs to it
+order                A newer frame starts on the stream only after the followed
+                     frame was delivered, dropped or cancelled
+drop_once            ``drop`` counts the followed frame at most once
+stamp_room           A stamp never arrives while the stamp FIFO is full
+start_bound          While a committed frame waits and TREADY is high, TVALID is
+                     never low for 5 cycles in a row
+==================== ================================================================
+
+Together these state that every frame accepted is either delivered whole,
+once and in order with its own stamp, or dropped whole and counted, or
+cancelled. A committed frame with no frame ahead of it (its commit is the
+pulse on ``frame``) therefore starts within 5 cycles of the commit when
+TREADY is held high, and a frame behind others starts at most 4 idle cycles
+after their last beats. The bound is tight, because a bound of 4 cycles
+fails ``start_bound`` in the simulation run.
+
 4. Assumptions and abstractions
 ===============================
 
@@ -170,6 +219,13 @@ The proofs assume the following of the environment.
   owed. The register block, with its fixed read latency of 2 cycles, meets
   this.
 * The writer of the dual-clock FIFO presents no word while ``wfull`` is high.
+* The decoder words at the frame output follow the decoder's rules: the
+  terminate block carries no data flag, an eof shared with a sof lies in an
+  earlier block, a sof comes with an eof whenever a frame is open, and
+  ``eof_cancel`` is set exactly on a frame without a data byte. Starts are
+  numbered from zero after reset, and each start gets one stamp, in start
+  order and never before its start. The maximum frame length is constant
+  and at most 96 bytes.
 
 The decoder proof cuts out ``mtsu_descrambler``, so its outputs are free and
 any block may decode to any type in any cycle, the first block after a
@@ -188,6 +244,17 @@ the FIFOs with one-bit words only, which is enough because they never look
 at their data. The dual-clock FIFO is proved at DEPTH 4 with resets entered
 together. A reset of one side alone is outside its use.
 
+The frame output proof is bounded at 17 cycles from reset. Its cover
+run reaches a dropped followed frame in 8 cycles and the last beat of a
+delivered followed frame in 16, so the bound covers the first frames
+through the whole unit and the first drops, but not a long run of frames
+with both rings wrapped. The prover was also run unbounded (ABC PDR) for
+several minutes without an answer, and a deeper bound grows about fourfold
+in time per cycle. The simulation run of the same harness covers long
+traffic at the shipped sizes (6. Results). The data bits of a frame other
+than its two marks, the ``err`` flag and the parity path are not checked
+here. The frame output unit test covers them.
+
 6. Results
 ==========
 
@@ -202,10 +269,18 @@ mtsu_fifo, depth4             PASS       1 s
 mtsu_axil_slave               PASS       19 s
 mtsu_pcs_decode               PASS       9 s
 mtsu_cdc_fifo                 PASS       2 s
+mtsu_frame_out, bmc           PASS       91 s
 ============================= ========== ========
 
+The frame output row comes from a later ``make formal`` run on a machine
+shared with other jobs, in which ``mtsu_axil_slave`` ran past its 120 s
+timeout and failed the target. That run took 267 s in all and 78 s of
+processor time.
+
 The following table gives the simulation runs of the same target, each with
-seed 1. The FIFO harness runs at DEPTH 3.
+seed 1. The FIFO harness runs at DEPTH 3, and the frame output harness at
+256 buffer words and 64 descriptors, the smallest sizes the unit accepts,
+with frames of up to 128 bytes and a reset every 4,000 cycles.
 
 ========================= ======== ============== ===================================
 Harness                   Result   Cycles         Seen
@@ -214,6 +289,8 @@ mtsu_fifo_props           pass     4,000          336 marked words delivered
 mtsu_axil_slave_props     pass     4,000          173 marked writes, 198 marked reads
 mtsu_pcs_decode_props     pass     6,000          2,396 starts, 24 aborts
 mtsu_cdc_fifo_props       pass     6,000 (write)  702 marked words delivered
+mtsu_frame_out_props      pass     40,000         6,896 frames delivered, 872 dropped,
+                                                  10 followed frames delivered
 ========================= ======== ============== ===================================
 
 No proof failed or stayed undecided. The simulation runs include resets in

@@ -9,13 +9,23 @@ FORMAL_PROOFS := fifo/mtsu_fifo:depth3 \
                  fifo/mtsu_fifo:depth4 \
                  axil/mtsu_axil_slave \
                  pcs/mtsu_pcs_decode \
-                 cdc/mtsu_cdc_fifo
+                 cdc/mtsu_cdc_fifo \
+                 frame/mtsu_frame_out:bmc
+
+# the frame output and its RAM models
+FRAME_OUT_FILES := rtl/mtsu_pkg.sv,rtl/models/mtsu_regfile_model.sv,$\
+                   rtl/models/fakeregfile_32x46.sv,rtl/models/fakeregfile_64x64.sv,$\
+                   rtl/models/fakeregfile_128x64.sv,rtl/mtsu_ram_tile.sv,$\
+                   rtl/mtsu_ram_1r1w.sv,rtl/mtsu_fifo.sv,rtl/mtsu_fifo_reg.sv,$\
+                   rtl/mtsu_frame_writer.sv,rtl/mtsu_frame_commit.sv,$\
+                   rtl/mtsu_frame_reader.sv,rtl/mtsu_frame_out.sv
 
 # harness tops and their sources for the simulator
 FORMAL_SIMS := mtsu_fifo_props:rtl/mtsu_fifo.sv,formal/fifo/mtsu_fifo_props.sv \
                mtsu_axil_slave_props:rtl/mtsu_pkg.sv,rtl/mtsu_fifo.sv,rtl/mtsu_axil_slave.sv,formal/axil/mtsu_axil_slave_props.sv \
                mtsu_pcs_decode_props:rtl/mtsu_pkg.sv,rtl/mtsu_fifo.sv,rtl/mtsu_descrambler.sv,rtl/mtsu_pcs_decode.sv,formal/pcs/mtsu_pcs_decode_props.sv \
-               mtsu_cdc_fifo_props:rtl/mtsu_sync.sv,rtl/mtsu_cdc_fifo.sv,formal/cdc/mtsu_cdc_fifo_props.sv
+               mtsu_cdc_fifo_props:rtl/mtsu_sync.sv,rtl/mtsu_cdc_fifo.sv,formal/cdc/mtsu_cdc_fifo_props.sv \
+               mtsu_frame_out_props:$(FRAME_OUT_FILES),formal/frame/mtsu_frame_out_props.sv
 
 .PHONY: formal formal-proofs formal-sims
 
