@@ -356,7 +356,7 @@ def main():
         with open(runs_file) as handle:
             runs = [line.split() for line in handle if line.strip()]
     if not runs:
-        errors.append("no test runs recorded in build/coverage/runs.txt")
+        errors.append("no test runs recorded in %s" % os.path.relpath(runs_file, ROOT))
     passing, every = [], []
     for name, tag, kind, _ in runs:
         dat = os.path.join(DATA, "data", name + ".dat")

@@ -5,11 +5,13 @@
 
 import argparse
 import concurrent.futures
+import heapq
 import os
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -151,6 +153,89 @@ def run(cmd, log, timeout, cwd=ROOT):
 
 
 # ----------------------------------------------------------------------------
+# Scheduling
+# ----------------------------------------------------------------------------
+
+# Core cycles of a top-level test without a WATCHDOG plusarg
+DEFAULT_CYCLES = 600000
+
+
+def cost(test, durations, sim):
+    """Expected seconds of one run, from the last run when it was recorded."""
+    name = test["name"] + "." + sim
+    if name in durations:
+        return durations[name]
+    cycles = DEFAULT_CYCLES if test["top"] == "tb_top" else DEFAULT_CYCLES // 4
+    for arg in test["plusargs"]:
+        if arg.startswith("+WATCHDOG="):
+            cycles = int(arg.split("=", 1)[1])
+    return cycles / 20000.0
+
+
+class Pool:
+    """Worker threads that always start the most expensive ready job."""
+
+    def __init__(self, workers):
+        self.heap = []
+        self.order = 0
+        self.cond = threading.Condition()
+        self.closed = False
+        self.threads = [threading.Thread(target=self.work, daemon=True)
+                        for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def submit(self, weight, func, *args):
+        future = concurrent.futures.Future()
+        with self.cond:
+            heapq.heappush(self.heap, (-weight, self.order, future, func, args))
+            self.order += 1
+            self.cond.notify()
+        return future
+
+    def work(self):
+        while True:
+            with self.cond:
+                while not self.heap and not self.closed:
+                    self.cond.wait()
+                if not self.heap:
+                    return
+                _, _, future, func, args = heapq.heappop(self.heap)
+            try:
+                future.set_result(func(*args))
+            except BaseException as error:
+                future.set_exception(error)
+
+    def close(self):
+        with self.cond:
+            self.closed = True
+            self.cond.notify_all()
+        for thread in self.threads:
+            thread.join()
+
+
+def chain(inner, outer, log):
+    """Pass a run's outcome on, with its log, when the run ends."""
+    def done(future):
+        try:
+            outer.set_result(future.result() + (log,))
+        except Exception as error:
+            outer.set_result((False, "error %s" % error, 0.0, log))
+    inner.add_done_callback(done)
+
+
+def read_durations(path):
+    durations = {}
+    for row in read_list(path):
+        if len(row) >= 2:
+            try:
+                durations[row[0]] = float(row[1])
+            except ValueError:
+                pass
+    return durations
+
+
+# ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
 
@@ -170,19 +255,25 @@ def main():
                         help="Verilator only, with line, branch and user "
                              "coverage, in build/coverage unless a build "
                              "folder is given")
+    parser.add_argument("--keep-coverage", action="store_true",
+                        help="both simulators, the Verilator runs with "
+                             "coverage, kept for the coverage report")
     args = parser.parse_args()
+    coverage = args.coverage or args.keep_coverage
 
     if args.build_dir:
         BUILD = os.path.abspath(args.build_dir)
     elif args.coverage:
         BUILD = os.path.join(ROOT, "build", "coverage")
-    if args.coverage:
+    if coverage:
         data = os.path.join(BUILD, "data")
         if os.path.isdir(data):
             for name in os.listdir(data):
                 os.remove(os.path.join(data, name))
         os.makedirs(data, exist_ok=True)
-    elif not args.sim_cmd and args.sims != "verilator":
+        if os.path.exists(os.path.join(BUILD, "runs.txt")):
+            os.remove(os.path.join(BUILD, "runs.txt"))
+    if not args.coverage and not args.sim_cmd and args.sims != "verilator":
         print("no simulator command given (SIM_CMD)")
         print("0 passed, 1 failed")
         return 1
@@ -197,69 +288,98 @@ def main():
     known = read_known(os.path.join(ROOT, "dv/tests/known_failures.txt"))
     os.makedirs(os.path.join(BUILD, "log"), exist_ok=True)
 
-    # builds, one per testbench configuration
+    # Builds go first, the largest runs behind them first. Each Verilator
+    # run starts once its build is done.
+    durations = read_durations(os.path.join(BUILD, "durations.txt"))
     builds = {}
     for test in tests:
-        builds.setdefault(test["key"], test)
+        builds.setdefault(test["key"], []).append(test)
     if args.sims == "simulator":
         builds = {}
     per_build = max(1, args.jobs // max(1, len(builds)))
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        done = {key: pool.submit(verilator_build, test, per_build,
-                                 args.coverage)
-                for key, test in builds.items()}
-        built = {key: fut.result() for key, fut in done.items()}
+    pool = Pool(args.jobs)
+    verilator = {}
+    simulator = {}
 
-    # runs
-    jobs = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for test in tests:
-            vlog = os.path.join(BUILD, "log", test["name"] + ".vl.log")
-            slog = os.path.join(BUILD, "log", test["name"] + ".sim.log")
-            rc, binary, blog = built.get(test["key"], ("skipped", "", ""))
-            if rc == 0:
-                vcmd = [binary, "+verilator+seed+" + test["seed"],
-                        "+verilator+rand+reset+" + test["init"]] + test["plusargs"]
-                if args.coverage:
-                    vcmd.append("+verilator+coverage+file+" + os.path.join(
-                        BUILD, "data", test["name"] + ".dat"))
-                jobs.append((test, "verilator", vlog,
-                             pool.submit(run, vcmd, vlog, args.timeout)))
-            elif rc != "skipped":
-                jobs.append((test, "verilator", blog, None))
-            if args.coverage or args.sims == "verilator":
+    def start_runs(key, build):
+        try:
+            rc, binary, blog = build.result()
+        except Exception as error:
+            rc, binary, blog = "error %s" % error, "", ""
+        for test in builds[key]:
+            outer = verilator[test["name"]]
+            if rc != 0:
+                outer.set_result((False, "build", 0.0, blog))
                 continue
-            scmd, work = sim_command(test, args.sim_cmd)
-            jobs.append((test, "simulator", slog,
-                         pool.submit(run, scmd, slog, args.timeout, work)))
+            vlog = os.path.join(BUILD, "log", test["name"] + ".vl.log")
+            vcmd = [binary, "+verilator+seed+" + test["seed"],
+                    "+verilator+rand+reset+" + test["init"]] + test["plusargs"]
+            if coverage:
+                vcmd.append("+verilator+coverage+file+" + os.path.join(
+                    BUILD, "data", test["name"] + ".dat"))
+            inner = pool.submit(cost(test, durations, "vl"), run, vcmd, vlog,
+                                args.timeout)
+            chain(inner, outer, vlog)
 
-        passed = failed = expected = 0
-        results = []
-        for test, sim, log, fut in jobs:
-            if fut is None:
-                ok, rc, secs = False, "build", 0.0
-            else:
-                ok, rc, secs = fut.result()
-            name = test["name"]
-            base = test["base"]
-            tag = "PASS" if ok else "FAIL"
-            if not ok and (name in known or base in known):
-                tag = "KNOWN"
-                expected += 1
-            elif ok:
-                passed += 1
-            else:
-                failed += 1
-            print("%-5s %-10s %-44s %7.1fs  %s" % (
-                tag, sim, name, secs, os.path.relpath(log, ROOT)))
+    for key, group in builds.items():
+        for test in group:
+            verilator[test["name"]] = concurrent.futures.Future()
+        weight = 1e9 + max(cost(test, durations, "vl") for test in group)
+        build = pool.submit(weight, verilator_build, group[0], per_build,
+                            coverage)
+        build.add_done_callback(lambda done, key=key: start_runs(key, done))
+
+    if not (args.coverage or args.sims == "verilator"):
+        for test in tests:
+            slog = os.path.join(BUILD, "log", test["name"] + ".sim.log")
+            scmd, work = sim_command(test, args.sim_cmd)
+            inner = pool.submit(cost(test, durations, "sim"), run, scmd, slog,
+                                args.timeout, work)
+            outer = concurrent.futures.Future()
+            chain(inner, outer, slog)
+            simulator[test["name"]] = outer
+
+    jobs = []
+    for test in tests:
+        if test["name"] in verilator:
+            jobs.append((test, "verilator", verilator[test["name"]]))
+        if test["name"] in simulator:
+            jobs.append((test, "simulator", simulator[test["name"]]))
+
+    passed = failed = expected = 0
+    results = []
+    times = []
+    for test, sim, fut in jobs:
+        ok, rc, secs, log = fut.result()
+        name = test["name"]
+        base = test["base"]
+        tag = "PASS" if ok else "FAIL"
+        if not ok and (name in known or base in known):
+            tag = "KNOWN"
+            expected += 1
+        elif ok:
+            passed += 1
+        else:
+            failed += 1
+        print("%-5s %-10s %-44s %7.1fs  %s" % (
+            tag, sim, name, secs, os.path.relpath(log, ROOT)), flush=True)
+        if sim == "verilator":
             results.append("%s %s %s %.1f\n" % (
                 name, tag, "unit" if test["top"] != "tb_top" else "top",
                 secs))
+        if isinstance(rc, int) or rc == "timeout":
+            times.append("%s.%s %.1f\n" % (
+                name, "vl" if sim == "verilator" else "sim", secs))
+    pool.close()
 
-    # run outcomes for the coverage merge
-    if args.coverage:
+    # Run outcomes for the coverage merge, kept from a test run only when it
+    # ran the whole list, and run times for the next order.
+    if args.coverage or (coverage and not args.only):
         with open(os.path.join(BUILD, "runs.txt"), "w") as out:
             out.writelines(results)
+    if not args.only:
+        with open(os.path.join(BUILD, "durations.txt"), "w") as out:
+            out.writelines(times)
 
     if expected:
         print("%d known failures, listed in dv/tests/known_failures.txt"
