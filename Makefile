@@ -12,7 +12,10 @@ SOURCES := -f rtl/mtsu.f -f rtl/models/mtsu_models.f syn/mtsu_build.sv
 
 .PHONY: ci lint test elab clean
 
-ci: lint test elab formal mutants coverage
+# The stages share no files, so they may run side by side under -j. The
+# coverage report then merges the Verilator runs of the test stage.
+ci: lint test elab formal mutants
+	$(MAKE) --no-print-directory coverage-report
 
 # ----------------------------------------------------------------------------
 # Lint of every shipped build
@@ -44,8 +47,9 @@ $(LINT_RUNS): lint-%:
 # Unit and top-level tests in both simulators
 # ----------------------------------------------------------------------------
 
+# The Verilator runs carry coverage, which the coverage report can reuse.
 test:
-	SIM_CMD="$(SIM_CMD)" python3 dv/run_tests.py
+	SIM_CMD="$(SIM_CMD)" python3 dv/run_tests.py --keep-coverage
 
 # ----------------------------------------------------------------------------
 # Synthesis elaboration
