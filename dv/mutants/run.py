@@ -157,10 +157,13 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         base = {name: pool.submit(baseline, name, tests[name], args.build,
                                   args.sim_cmd, args.timeout) for name in names}
-        base = {name: future.result()[0] for name, future in base.items()}
+        base = {name: future.result() for name, future in base.items()}
+        seconds = {name: result[1] for name, result in base.items()}
+        base = {name: result[0] for name, result in base.items()}
 
+        # the mutants of the slowest tests start first
         futures = []
-        for row in rows:
+        for row in sorted(rows, key=lambda row: -seconds.get(row[6], 0.0)):
             test = row[6]
             if test not in tests:
                 futures.append((row, None, "pending"))
@@ -170,6 +173,7 @@ def main():
                 futures.append((row, pool.submit(mutant, row, tests[test], args.build,
                                                  args.sim_cmd, args.timeout), ""))
         results = []
+        futures.sort(key=lambda entry: rows.index(entry[0]))
         for row, future, result in futures:
             result, seconds = future.result() if future else (result, 0.0)
             if result == "survived" and row[0] in waivers:
