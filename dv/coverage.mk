@@ -2,7 +2,7 @@
 # coverage.mk : line, branch and cover point coverage of the RTL
 # ============================================================================
 
-COVERAGE_JOBS    ?= 8
+COVERAGE_JOBS    ?= $(shell nproc)
 COVERAGE_TIMEOUT ?= 2400
 
 .PHONY: coverage coverage-report
