@@ -202,11 +202,13 @@ start_bound          While a committed frame waits and TREADY is high, TVALID is
 
 Together these state that every frame accepted is either delivered whole,
 once and in order with its own stamp, or dropped whole and counted, or
-cancelled. A committed frame with no frame ahead of it (its commit is the
+cancelled. A frame lost before its commit is caught only once a newer frame
+starts on the stream, and one lost after it by ``start_bound``. A committed frame with no frame ahead of it (its commit is the
 pulse on ``frame``) therefore starts within 5 cycles of the commit when
 TREADY is held high, and a frame behind others starts at most 4 idle cycles
 after their last beats. The bound is tight, because a bound of 4 cycles
-fails ``start_bound`` in the simulation run.
+fails ``start_bound`` in the simulation run, and the cover run below reaches
+a wait of 4 cycles.
 
 4. Assumptions and abstractions
 ===============================
@@ -244,14 +246,16 @@ the FIFOs with one-bit words only, which is enough because they never look
 at their data. The dual-clock FIFO is proved at DEPTH 4 with resets entered
 together. A reset of one side alone is outside its use.
 
-The frame output proof is bounded at 17 cycles from reset. Its cover
-run reaches a dropped followed frame in 8 cycles and the last beat of a
-delivered followed frame in 16, so the bound covers the first frames
-through the whole unit and the first drops, but not a long run of frames
-with both rings wrapped. The prover was also run unbounded (ABC PDR) for
-several minutes without an answer, and a deeper bound grows about fourfold
-in time per cycle. The simulation run of the same harness covers long
-traffic at the shipped sizes (6. Results). The data bits of a frame other
+The frame output proof is bounded at 17 cycles from reset. Its cover run
+(task ``reach`` of the same file, also 17 cycles, outside ``make formal``)
+reaches a dropped followed frame in cycle 8, a start wait of 4 cycles in
+cycle 15 and the last beat of a delivered followed frame in cycle 16. It does
+not reach a newer frame on the stream after a delivered or dropped followed
+frame, so ``order`` is checked by the simulation run alone, and few frames
+fit in the bound. The prover was also run unbounded (ABC PDR)
+for several minutes without an answer, and each further cycle of the bound
+takes about four times as long as the one before. The simulation run of the
+same harness covers long traffic (6. Results). The data bits of a frame other
 than its two marks, the ``err`` flag and the parity path are not checked
 here. The frame output unit test covers them.
 
