@@ -320,22 +320,31 @@ module tb_top
     snapshots_checked++;
   endtask
 
-  // One process takes every checked snapshot, periodic or requested.
+  // One process takes every checked snapshot, periodic or requested. A
+  // static block wakes it only in cycles with work, because a process that
+  // resumes on every clock edge costs Verilator a coroutine switch there.
+  event snap_due;
+  real  snap_next_ns = 4000.0;
+
+  always @(negedge clk) begin
+    if (check_valid || ($realtime >= snap_next_ns)) begin
+      ->snap_due;
+    end
+  end
+
   initial begin
     snap_t s;
-    real   next_ns;
 
     tod_monitor_on = 1'b0;
     check_busy = 1'b0;
     check_valid = 1'b0;
-    next_ns = 4000.0;
     forever begin
-      @(negedge clk);
+      @(snap_due);
       if (check_valid) begin
         check_tod_now(s);
         check_valid = 1'b0;
-      end else if ($realtime >= next_ns) begin
-        next_ns = $realtime + 4000.0;
+      end else if ($realtime >= snap_next_ns) begin
+        snap_next_ns = $realtime + 4000.0;
         if (tod_monitor_on && rst_n) begin
           check_tod_now(s);
         end
