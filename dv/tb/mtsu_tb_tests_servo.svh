@@ -468,11 +468,21 @@
   real servo_worst_all;
   int  servo_last_violation;
 
+  // Falling edge n closes core cycle n, so the samples fall on edges 1, 65,
+  // 129 and so on, woken by a static block rather than a per-cycle wait.
+  event servo_sample;
+
+  always @(negedge clk) begin
+    if (core_cycles % 64 == 1) begin
+      ->servo_sample;
+    end
+  end
+
   initial begin
     servo_measure_on = 1'b0;
     servo_error_bound = 5.0;
     forever begin
-      @(negedge clk);
+      @(servo_sample);
       if (servo_measure_on) begin
         real e;
         real magnitude;
@@ -490,7 +500,6 @@
           servo_worst_ns = magnitude;
         end
       end
-      repeat (63) @(negedge clk);
     end
   end
 
