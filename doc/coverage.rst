@@ -73,6 +73,12 @@ counts printed by the scoreboard at the end of a test are not read.
 --out DIR`` run the same flow in another folder, which leaves the folders of
 ``make coverage`` untouched.
 
+The Verilator runs of ``make test`` carry the same coverage, with assertions
+on, and their data is kept under ``build/tests/data``. ``make
+coverage-report`` merges those runs instead of running the tests again,
+which is how ``make ci`` reports coverage. The test runner records the run
+list only when the whole list ran, so after a partial run the report fails.
+
 2. Results
 ==========
 
