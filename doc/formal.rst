@@ -273,13 +273,14 @@ mtsu_fifo, depth4             PASS       1 s
 mtsu_axil_slave               PASS       19 s
 mtsu_pcs_decode               PASS       9 s
 mtsu_cdc_fifo                 PASS       2 s
-mtsu_frame_out, bmc           PASS       91 s
+mtsu_frame_out, bmc           PASS       47 s
 ============================= ========== ========
 
 The frame output row comes from a later ``make formal`` run on a machine
-shared with other jobs, in which ``mtsu_axil_slave`` ran past its 120 s
-timeout and failed the target. That run took 267 s in all and 78 s of
-processor time.
+shared with other jobs, in which every proof and simulation run passed. That
+run took 107 s in all and 80 s of processor time. In an earlier run on the
+same machine under heavier load, ``mtsu_axil_slave`` ran past its 120 s
+timeout and failed the target.
 
 The following table gives the simulation runs of the same target, each with
 seed 1. The FIFO harness runs at DEPTH 3, and the frame output harness at
