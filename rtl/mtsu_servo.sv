@@ -11,6 +11,7 @@ module mtsu_servo
     input servo_cfg_t              cfg,
     input logic       [RATE_W-1:0] nominal,
     input logic       [      31:0] rate_limit,
+    input logic       [  NS_W-1:0] period,
     input tod_t                    tod,
 
     input  logic        pps_smp_valid,
@@ -43,7 +44,7 @@ module mtsu_servo
   localparam int MUL_W = 32;
   localparam int HIGH_W = MAG_W + 3;
   localparam int PROD_SHIFT = 16;
-  localparam int GATE_W = 48;
+  localparam int SPAN_W = 49;
   localparam int LIMIT_W = 32;
   localparam int STEP_MAG_W = 32;
   localparam int RUN_CMP_W = RUN_W + 1;
@@ -60,6 +61,7 @@ module mtsu_servo
     ST_IDLE,
     ST_SETUP,
     ST_GATE,
+    ST_GRID,
     ST_THRESH,
     ST_RUN_CLAMP,
     ST_SLOPE_DIFF,
@@ -87,6 +89,10 @@ module mtsu_servo
     return ACC_W'(signed'(value));
   endfunction
 
+  function automatic logic [ACC_W-1:0] sext_span(input logic [SPAN_W-1:0] value);
+    return ACC_W'(signed'(value));
+  endfunction
+
   // ==========================================================================
   // Settings
   // ==========================================================================
@@ -95,7 +101,9 @@ module mtsu_servo
   logic       [PHASE_W-1:0] phase_q;
   servo_cfg_t               cfg_q;
   logic       [LIMIT_W-1:0] limit_q;
-  logic       [ GATE_W-1:0] gate_q;
+  logic       [ SPAN_W-1:0] interval_tb_q;
+  logic       [ SPAN_W-1:0] tolerance_q;
+  logic       [ SPAN_W-1:0] restart_tol_q;
   logic       [  ADJ_W-1:0] neg_limit_q;
   logic                     restart_q;
 
@@ -113,6 +121,7 @@ module mtsu_servo
       .rst_n          (rst_n),
       .cfg            (cfg),
       .rate_limit     (rate_limit),
+      .period         (period),
       .pps_smp_valid  (pps_smp_valid),
       .pps_smp        (pps_smp),
       .pps_smp_ready  (pps_smp_ready),
@@ -124,7 +133,9 @@ module mtsu_servo
       .restart_pending(restart_q),
       .cfg_q          (cfg_q),
       .limit_q        (limit_q),
-      .gate_q         (gate_q),
+      .interval_tb_q  (interval_tb_q),
+      .tolerance_q    (tolerance_q),
+      .restart_tol_q  (restart_tol_q),
       .neg_limit_q    (neg_limit_q),
       .en_in_q        (en_in_q),
       .settle         (settle),
@@ -140,7 +151,7 @@ module mtsu_servo
   // Sample and loop state
   // ==========================================================================
 
-  logic         [      TB_W-1:0] last_tb_q;
+  logic         [      TB_W-1:0] gate_q;
   logic                          first_q;
   logic         [    SOFS_W-1:0] first_ofs_q;
   logic         [    SOFS_W-1:0] pred_q;
@@ -167,6 +178,7 @@ module mtsu_servo
   // Datapath registers
   // ==========================================================================
 
+  logic                          grid_restart_q;
   logic         [     ACC_W-1:0] neg_ofs_q;
   logic         [     ACC_W-1:0] prop_q;
   logic         [     ADJ_W-1:0] clamp_in_q;
@@ -293,9 +305,9 @@ module mtsu_servo
   assign prod_carry = {mul_high_carry[ACC_W-PROD_SHIFT-1:0], PROD_SHIFT'(0)};
   assign prod_sticky = mul_low[PROD_SHIFT-1:0] != '0;
 
-  assign op_state = seq_q inside {ST_GATE, ST_THRESH, ST_RUN_CLAMP, ST_SLOPE_DIFF, ST_SLOPE_RES,
-      ST_SLOPE_F, ST_SLOPE_CLAMP, ST_STEP_ROUND, ST_STEP_SPLIT, ST_OUT_PRED, ST_OUT_RUN, ST_P_RES,
-      ST_I_RES, ST_PI_F, ST_PI_F_CLAMP, ST_PI_ADJ, ST_PI_ADJ_CLAMP};
+  assign op_state = seq_q inside {ST_GATE, ST_GRID, ST_THRESH, ST_RUN_CLAMP, ST_SLOPE_DIFF,
+      ST_SLOPE_RES, ST_SLOPE_F, ST_SLOPE_CLAMP, ST_STEP_ROUND, ST_STEP_SPLIT, ST_OUT_PRED,
+      ST_OUT_RUN, ST_P_RES, ST_I_RES, ST_PI_F, ST_PI_F_CLAMP, ST_PI_ADJ, ST_PI_ADJ_CLAMP};
   assign mul_state = seq_q inside {ST_SLOPE_MUL, ST_P_MUL, ST_I_MUL};
   assign op_load = op_state && (phase_q == '0);
 
@@ -312,16 +324,25 @@ module mtsu_servo
     y_cin_high = 1'b0;
 
     case (seq_q)
-      // time base less the last used one less three quarters of the interval
-      // (x), and the negated offset (y)
+      // time base less the next boundary plus the tolerance (x), and the
+      // same for the boundary after it (y)
       ST_GATE: begin
         x_a        = ACC_W'(smp_tb_q);
-        x_b        = ~ACC_W'(last_tb_q);
+        x_b        = ACC_W'(tolerance_q);
         x_c        = ~ACC_W'(gate_q);
-        x_cin_low  = 1'b1;
         x_cin_high = 1'b1;
-        y_b        = ~ofs_ext;
-        y_cin_low  = 1'b1;
+        y_a        = ACC_W'(smp_tb_q);
+        y_b        = sext_span(restart_tol_q);
+        y_c        = ~ACC_W'(gate_q);
+        y_cin_high = 1'b1;
+      end
+
+      // boundary after this sample (x), and the negated offset (y)
+      ST_GRID: begin
+        x_a       = grid_restart_q ? ACC_W'(smp_tb_q) : ACC_W'(gate_q);
+        x_b       = ACC_W'(interval_tb_q);
+        y_a       = ~ofs_ext;
+        y_cin_low = 1'b1;
       end
 
       // offset above the threshold (x) or below its negation (y), minus one
@@ -437,6 +458,8 @@ module mtsu_servo
 
   logic                 x_neg;
   logic                 y_neg;
+  logic                 grid_open;
+  logic                 grid_past;
   logic                 op_done;
   logic                 big;
   logic                 outlier;
@@ -449,6 +472,11 @@ module mtsu_servo
   assign x_neg = x_sum[ACC_W-1];
   assign y_neg = y_sum[ACC_W-1];
   assign op_done = op_state && (phase_q == PHASE_W'(OP_LAST));
+
+  // The boundary comparisons take the sign of the time-base difference
+  // modulo 2^64, so a wrap of the time base between samples does no harm.
+  assign grid_open = !x_sum[TB_W-1];
+  assign grid_past = !y_sum[TB_W-1];
 
   assign big = !x_neg || !y_neg;
   assign outlier = !x_neg || !y_neg;
@@ -471,6 +499,7 @@ module mtsu_servo
     if (!rst_n) begin
       seq_q             <= ST_IDLE;
       phase_q           <= '0;
+      grid_restart_q    <= 1'b0;
       neg_ofs_q         <= '0;
       prop_q            <= '0;
       clamp_in_q        <= '0;
@@ -506,9 +535,17 @@ module mtsu_servo
 
         ST_GATE: begin
           if (op_done) begin
+            grid_restart_q <= first_q || grid_past;
+            phase_q        <= '0;
+            seq_q          <= (first_q || grid_open) ? ST_GRID : ST_IDLE;
+          end
+        end
+
+        ST_GRID: begin
+          if (op_done) begin
             neg_ofs_q <= y_sum;
             phase_q   <= '0;
-            seq_q     <= (first_q || !x_neg) ? ST_THRESH : ST_IDLE;
+            seq_q     <= ST_THRESH;
           end
         end
 
@@ -712,7 +749,7 @@ module mtsu_servo
     if (!rst_n) begin
       state_q       <= SRV_OFF;
       first_q       <= 1'b1;
-      last_tb_q     <= '0;
+      gate_q        <= '0;
       first_ofs_q   <= '0;
       pred_q        <= '0;
       pred_valid_q  <= 1'b0;
@@ -737,9 +774,13 @@ module mtsu_servo
         restart_q <= 1'b1;
       end
 
+      // grid boundary of a used sample
+      if (seq_q == ST_GRID && op_done) begin
+        gate_q <= x_sum[TB_W-1:0];
+      end
+
       // commit of an update
       if (finish) begin
-        last_tb_q        <= smp_tb_q;
         first_q          <= 1'b0;
         stat_ofs_q       <= ofs_q;
         freq_q           <= freq_new_q;
@@ -978,6 +1019,42 @@ module mtsu_servo
 
   a_hold_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) evt.hold_enter |-> state_q == SRV_HOLDOVER);
+
+  // update grid, against a plain 64-bit evaluation of the rule
+  logic [TB_W-1:0] gate_distance;
+  logic [TB_W-1:0] next_gate_distance;
+  logic [TB_W-1:0] gate_advanced;
+  logic [TB_W-1:0] gate_restarted;
+  logic            grid_done;
+
+  assign gate_distance = smp_tb_q - gate_q + TB_W'(tolerance_q);
+  assign next_gate_distance = gate_distance - TB_W'(interval_tb_q);
+  assign gate_advanced = gate_q + TB_W'(interval_tb_q);
+  assign gate_restarted = smp_tb_q + TB_W'(interval_tb_q);
+  assign grid_done = seq_q == ST_GRID && op_done;
+
+  a_gate_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_q == ST_GATE && op_done |-> grid_open == !gate_distance[TB_W-1]);
+
+  a_gate_past :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_q == ST_GATE && op_done |-> grid_past == !next_gate_distance[TB_W-1]);
+
+  a_grid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(gate_q) |-> $past(grid_done));
+
+  a_grid_advance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grid_done && !first_q && next_gate_distance[TB_W-1] |=> gate_q == $past(
+      gate_advanced
+  ));
+
+  a_grid_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grid_done && (first_q || !next_gate_distance[TB_W-1]) |=> gate_q == $past(
+      gate_restarted
+  ));
 `endif
 
 endmodule

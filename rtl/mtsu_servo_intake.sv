@@ -5,13 +5,14 @@
 module mtsu_servo_intake
   import mtsu_pkg::*;
 #(
-    localparam int GATE_W = 48
+    localparam int SPAN_W = 49
 ) (
     input logic clk,
     input logic rst_n,
 
-    input servo_cfg_t        cfg,
-    input logic       [31:0] rate_limit,
+    input servo_cfg_t            cfg,
+    input logic       [    31:0] rate_limit,
+    input logic       [NS_W-1:0] period,
 
     input  logic        pps_smp_valid,
     input  ref_sample_t pps_smp,
@@ -27,7 +28,9 @@ module mtsu_servo_intake
 
     output servo_cfg_t              cfg_q,
     output logic       [      31:0] limit_q,
-    output logic       [GATE_W-1:0] gate_q,
+    output logic       [SPAN_W-1:0] interval_tb_q,
+    output logic       [SPAN_W-1:0] tolerance_q,
+    output logic       [SPAN_W-1:0] restart_tol_q,
     output logic       [ ADJ_W-1:0] neg_limit_q,
     output logic                    en_in_q,
     output logic                    settle,
@@ -71,6 +74,8 @@ module mtsu_servo_intake
   // Working settings
   // ==========================================================================
 
+  logic [NS_W-1:0] period_q;
+
   // The step wait counts as idle for settings, so a disable or a new source
   // is not held up by a step that the register block defers.
   assign settle = (idle && !take_q && !(cfg_q.en && restart_pending)) || step_wait;
@@ -89,6 +94,7 @@ module mtsu_servo_intake
       take_src_q <= 1'b0;
       cfg_q      <= SERVO_CFG_DEFAULT;
       limit_q    <= TOD_CFG_DEFAULT.rate_limit;
+      period_q   <= TOD_CFG_DEFAULT.period;
     end else begin
       alive_q    <= {alive_q[0], 1'b1};
       en_in_q    <= cfg.en;
@@ -100,6 +106,7 @@ module mtsu_servo_intake
         cfg_q.en  <= en_in_q;
         cfg_q.src <= src_in_q;
         limit_q   <= rate_limit;
+        period_q  <= period;
       end
     end
   end
@@ -120,34 +127,44 @@ module mtsu_servo_intake
   // ==========================================================================
 
   // Ready two cycles after the latch, which the servo never reads earlier.
-  // Three quarters of the interval is 3 x interval x 2^14 in time-base
-  // units, added in two halves.
-  localparam int INT_W = 34;
-  localparam int INT_LOW_W = INT_W / 2;
-  localparam int INT_HIGH_W = INT_W - INT_LOW_W;
+  // The interval and the tolerance are exact shifts in time-base units, and
+  // the tolerance less the interval is subtracted in two halves.
+  localparam int SPAN_LOW_W = 25;
+  localparam int SPAN_HIGH_W = SPAN_W - SPAN_LOW_W;
+  localparam int PPS_TOL_SHIFT = TB_FRAC_W - 1;
+  localparam int MBX_TOL_SHIFT = TB_FRAC_W - 3;
 
-  logic [ INT_LOW_W-1:0] gate_low_q;
-  logic                  gate_carry_q;
-  logic [INT_HIGH_W-1:0] interval_q;
-  logic [INT_HIGH_W-1:0] interval_twice_q;
-  logic [     INT_W-1:0] interval_three;
+  logic [     SPAN_W-1:0] interval_span;
+  logic [     SPAN_W-1:0] tolerance_span;
+  logic [ SPAN_LOW_W-1:0] next_low_q;
+  logic                   next_carry_q;
+  logic [SPAN_HIGH_W-1:0] tolerance_high_q;
+  logic [SPAN_HIGH_W-1:0] interval_high_q;
 
-  assign interval_three = {interval_q + interval_twice_q + INT_HIGH_W'(gate_carry_q), gate_low_q};
+  assign interval_span = SPAN_W'(cfg_q.interval) << TB_FRAC_W;
+  assign tolerance_span = cfg_q.src ? SPAN_W'(cfg_q.interval) << MBX_TOL_SHIFT :
+      SPAN_W'(period_q) << PPS_TOL_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      interval_q       <= '0;
-      interval_twice_q <= '0;
-      gate_low_q       <= '0;
-      gate_carry_q     <= 1'b0;
-      gate_q           <= '0;
+      interval_tb_q    <= '0;
+      tolerance_q      <= '0;
+      next_low_q       <= '0;
+      next_carry_q     <= 1'b0;
+      tolerance_high_q <= '0;
+      interval_high_q  <= '0;
+      restart_tol_q    <= '0;
       neg_limit_q      <= '0;
     end else begin
-      interval_q <= INT_HIGH_W'(cfg_q.interval[31:INT_LOW_W]);
-      interval_twice_q <= INT_HIGH_W'(cfg_q.interval[31:INT_LOW_W-1]);
-      {gate_carry_q, gate_low_q} <= {1'b0, cfg_q.interval[INT_LOW_W-1:0]} +
-          {1'b0, cfg_q.interval[INT_LOW_W-2:0], 1'b0};
-      gate_q <= GATE_W'(interval_three) << (TB_FRAC_W - 2);
+      interval_tb_q <= interval_span;
+      tolerance_q <= tolerance_span;
+      {next_carry_q, next_low_q} <= {1'b0, tolerance_span[SPAN_LOW_W-1:0]} +
+          {1'b0, ~interval_span[SPAN_LOW_W-1:0]} + (SPAN_LOW_W + 1)'(1);
+      tolerance_high_q <= tolerance_span[SPAN_W-1:SPAN_LOW_W];
+      interval_high_q <= interval_span[SPAN_W-1:SPAN_LOW_W];
+      restart_tol_q <= {
+        tolerance_high_q + ~interval_high_q + SPAN_HIGH_W'(next_carry_q), next_low_q
+      };
       neg_limit_q <= ADJ_W'(0) - ADJ_W'(limit_q);
     end
   end
@@ -168,6 +185,13 @@ module mtsu_servo_intake
 
   a_settle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) settle |-> !take_q);
+
+  a_tolerance_next :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $stable(
+      {cfg_q, period_q}
+  ) |=> restart_tol_q == tolerance_q - interval_tb_q);
 `endif
 
 endmodule

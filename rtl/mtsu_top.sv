@@ -200,6 +200,7 @@ module mtsu_top
       .cfg          (servo_cfg),
       .nominal      (tod_cfg.nominal),
       .rate_limit   (tod_cfg.rate_limit),
+      .period       (tod_cfg.period),
       .tod          (tod),
       .pps_smp_valid(pps_smp_valid),
       .pps_smp      (pps_smp),
