@@ -1974,6 +1974,7 @@ Port                Direction Meaning
 ``cfg``             in        ``servo_cfg_t`` from the register block
 ``nominal``         in        Nominal rate word (``tod_cfg.nominal``)
 ``rate_limit``      in        Rate limit in rate-word units (``tod_cfg.rate_limit``)
+``period``          in        Reference period in ns (``tod_cfg.period``)
 ``tod``             in        Time-of-day bus, of which only ``tb`` is used
 ``pps_smp_valid``   in        PPS sample waiting
 ``pps_smp``         in        PPS sample (``ref_sample_t``)
@@ -2004,12 +2005,16 @@ no input port drives a wide register enable.
 
 Settings are latched into working registers in every cycle in which the
 sequencer is idle and not starting on a sample, and in every cycle of the
-step wait. ``rate_limit`` is latched with them. SERVO_CTRL.EN and SRC pass
-one input register first. A sample taken in the cycle in which its source is
-deselected or EN is cleared is dropped like a sample of the other source.
-The derived values (three quarters of the interval in time-base units, and
-the negated limit) are registered from the working copy and are valid two
-cycles after a latch, which the sequencer never reads earlier.
+step wait. ``rate_limit`` and ``period`` are latched with them.
+SERVO_CTRL.EN and SRC pass one input register first. A sample taken in the
+cycle in which its source is deselected or EN is cleared is dropped like a
+sample of the other source. The derived values are registered from the
+working copy and are valid two cycles after a latch, which the sequencer
+never reads earlier. They are the interval I and the tolerance G in
+time-base units, G less I, and the negated limit. I and G are shifts of
+the settings (G is ``period`` times 2^15 with the PPS source and the
+interval times 2^13 with the mailbox), and G less I is subtracted in two
+halves of 25 and 24 bits.
 
 4.11.2 Datapath
 ~~~~~~~~~~~~~~~
@@ -2036,13 +2041,20 @@ bits. This gives floor(±p / 2^16) exactly for both signs. Products are
 therefore exact, and F, P and the adjustment are the results of section 8.5
 in integer arithmetic, with no rounding other than the specified shifts.
 
-The following table lists the operations of each kind of update, in order.
-Every update starts with the gate (sample time base less the last used one
-less three quarters of the interval, and -O) and the threshold test
-(\|O\| against SERVO_STEP_THRESH from both sides).
+The update grid of section 8.5 of the interface specification is kept as
+the next boundary B, a 64-bit time-base value. Every sample starts with the
+gate operation, which forms T − B + G (x) and T − B + G − I (y) from the
+sample time base T. A sample that is neither a first sample nor has x at
+or above zero is discarded there. A used sample then takes the grid
+operation, which forms the boundary after it (x) and −O (y). The boundary
+is B + I, or T + I for a first sample or when y was at or above zero. Both
+signs are taken at bit 63, so the comparisons hold across a wrap of the time
+base. The following table lists the operations of each kind of update, in
+order, after the gate, the grid operation and the threshold test (\|O\|
+against SERVO_STEP_THRESH from both sides).
 
 ================ ==================================================================
-Kind             Operations after gate and threshold
+Kind             Operations after gate, grid and threshold
 ================ ==================================================================
 Step counted     clamp(F)
 Step taken       O − O1 both ways, multiply by SLOPE_GAIN, floor, F − t, clamp,
@@ -2062,10 +2074,10 @@ decision until the step is acknowledged.
 Decision         Cycles
 ================ ================
 Not used (gate)  8 (ready again)
-Step counted     19
-Step taken       62
-Rejected         19 to 24
-PI update        80 to 90
+Step counted     24
+Step taken       67
+Rejected         24 to 29
+PI update        85 to 95
 ================ ================
 
 ``evt.update`` is high for one cycle per used sample. In that cycle
@@ -2101,8 +2113,8 @@ when SRC changes and when a sample of the selected source is taken, with the
 time base of that cycle. Holdover is entered from TRACK or STEP_RUN with the
 sequencer idle: the adjustment becomes F (P zero), F is kept, the step and
 outlier runs and the prediction are cleared, and ``evt.hold_enter`` pulses.
-The next sample of the selected source is used without the interval test,
-and ``evt.hold_leave`` pulses with its ``evt.update``.
+The next sample of the selected source is used as a first sample and
+starts a new grid, and ``evt.hold_leave`` pulses with its ``evt.update``.
 
 4.11.5 Enable, restart and source change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2113,7 +2125,7 @@ the state to OFF with F and the adjustment zero, so ``rate`` returns to
 ``nominal``, and takes effect at the next settle cycle (at most one update
 later). ``sw_step`` sets a pending restart, applied when the sequencer is
 idle: the runs and the prediction are cleared and the next sample is used
-without the interval test. F and P are kept, and a state of STEP_RUN
+as a first sample. F and P are kept, and a state of STEP_RUN
 becomes TRACK. A change of SRC does the same and also restarts the holdover
 timer. It keeps a waiting step request.
 
@@ -2154,6 +2166,8 @@ Limit lowered below a held F             Holdover copies F without a new clamp,
                                          and the counter clamps the rate
 Software step during an update           The update completes and any step it
                                          decides is cancelled
+No sample near a grid boundary           The next used sample starts the grid
+                                         again at its own time base
 Step wait                                Samples wait in the reference capture
                                          until the acknowledge
 ======================================== ==========================================
