@@ -318,6 +318,7 @@ Offset Name                  Access Reset        Fields
 0x218  SERVO_OUTLIER_THRESH  RW     0x00000000   31:0 outlier threshold (ns), zero disables
 0x21C  SERVO_OUTLIER_COUNT   RW     0x00000003   3:0 M, agreeing samples accepted (2 to 15)
 0x220  SERVO_INTERVAL        RW     0x3B9ACA00   31:0 update interval (ns), 10^4 to 4 x 10^9
+                                                 and a whole multiple of REF_PERIOD with PPS
 0x224  SERVO_HOLDOVER        RW     0xB2D05E00   31:0 holdover timeout (ns)
 0x230  SERVO_STATUS          RO     0x00000000   1:0 STATE (0 off, 1 track, 2 step run,
                                                  3 holdover), 7:4 step run count, 11:8 outlier
