@@ -30,12 +30,13 @@ typedef struct {
   long long interval;
   long long holdover;
   double    rate_limit;
+  long long ref_period;
 } servo_cfg_t;
 
 typedef struct {
   int       holdover;
   int       first;
-  long long last_used_tb;
+  long long boundary;
   long long last_arrival_tb;
 
   /* loop terms, rate-word units */
@@ -124,6 +125,7 @@ void mtsu_servo_model_reset(void)
   st.first = 1;
   cfg.en = 0;
   cfg.src = 0;
+  cfg.ref_period = 1000000000LL;
   result_head = 0;
   result_count = 0;
 }
@@ -161,6 +163,12 @@ void mtsu_servo_model_config(int en, int src, long long kp, long long ki, long l
       st.last_arrival_tb = tb_now;
     }
   }
+}
+
+/* REF_PERIOD in ns, which sets the grid tolerance with the PPS source */
+void mtsu_servo_model_ref_period(long long period_ns)
+{
+  cfg.ref_period = period_ns;
 }
 
 int mtsu_servo_model_poll(long long tb_now)
@@ -263,16 +271,27 @@ int mtsu_servo_model_sample(int src, long long offset, long long tb, long long t
   }
   st.last_arrival_tb = tb_now;
 
-  /* interval gate, three quarters of the interval in ns with 16 fraction bits */
+  /* update grid, time base and tolerance in ns with 16 fraction bits */
   if (st.holdover) {
     st.holdover = 0;
     st.hold_leave = 1;
     st.first = 1;
-  } else if (!st.first && tb - st.last_used_tb < cfg.interval * 49152LL) {
-    return MTSU_SERVO_DISCARD;
+  }
+  if (!st.first) {
+    long long tolerance = cfg.src == 0 ? cfg.ref_period * 32768LL : cfg.interval * 8192LL;
+
+    if (tb < st.boundary - tolerance) {
+      return MTSU_SERVO_DISCARD;
+    }
+    st.boundary += cfg.interval * 65536LL;
+    if (tb >= st.boundary - tolerance) {
+      st.first = 1;
+    }
+  }
+  if (st.first) {
+    st.boundary = tb + cfg.interval * 65536LL;
   }
   st.first = 0;
-  st.last_used_tb = tb;
 
   /* 48-bit signed offset */
   offset &= (1LL << 48) - 1;
@@ -355,6 +374,11 @@ int mtsu_servo_model_hold_leave(void)
 }
 
 /* live state */
+long long mtsu_servo_model_boundary(void)
+{
+  return st.boundary;
+}
+
 int mtsu_servo_model_holdover(void)
 {
   return cfg.en && st.holdover;

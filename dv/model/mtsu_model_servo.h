@@ -51,8 +51,10 @@ int       mtsu_servo_model_sample(int src, long long offset, long long tb,
                                   long long tb_now);
 int       mtsu_servo_model_poll(long long tb_now);
 void      mtsu_servo_model_sw_step(long long tb_now);
+void      mtsu_servo_model_ref_period(long long period_ns);
 
-/* live state */
+/* live state, boundary in time-base units */
+long long mtsu_servo_model_boundary(void);
 int       mtsu_servo_model_holdover(void);
 double    mtsu_servo_model_live_freq(void);
 
