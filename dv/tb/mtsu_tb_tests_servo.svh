@@ -30,6 +30,8 @@
   );
   import "DPI-C" function int mtsu_servo_model_poll(input longint tb_now);
   import "DPI-C" function void mtsu_servo_model_sw_step(input longint tb_now);
+  import "DPI-C" function void mtsu_servo_model_ref_period(input longint period_ns);
+  import "DPI-C" function longint mtsu_servo_model_boundary();
   import "DPI-C" function int mtsu_servo_model_pending();
   import "DPI-C" function int mtsu_servo_model_check(
     input int kind,
@@ -199,6 +201,11 @@
                                 servo_tb_now());
         servo_cfg_seen = c;
         servo_limit_seen = `MTSU_SERVO.rate_limit;
+      end
+
+      // REF_PERIOD sets the grid tolerance with the PPS source
+      if (axil_req.awvalid && axil_rsp.awready === 1'b1 && axil_req.awaddr == R_REF_PERIOD) begin
+        mtsu_servo_model_ref_period(longint'(axil_req.wdata[29:0]));
       end
 
       // holdover entry, matched within a few cycles
