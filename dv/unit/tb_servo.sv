@@ -35,6 +35,7 @@ module tb;
   );
   import "DPI-C" function int mtsu_servo_model_poll(input longint tb_now);
   import "DPI-C" function void mtsu_servo_model_sw_step(input longint tb_now);
+  import "DPI-C" function void mtsu_servo_model_ref_period(input longint period_ns);
   import "DPI-C" function int mtsu_servo_model_pending();
   import "DPI-C" function int mtsu_servo_model_check(
     input int kind,
@@ -81,6 +82,7 @@ module tb;
   logic                     clk;
   logic                     rst_n;
   servo_cfg_t               cfg;
+  logic        [  NS_W-1:0] ref_period;
   logic        [RATE_W-1:0] nominal;
   logic        [      31:0] rate_limit;
   tod_t                     tod;
@@ -167,6 +169,8 @@ module tb;
   // ==========================================================================
 
   int                          errors;
+  int                          updates_seen;
+  int                          updates_expected;
   int                          kinds               [4];
   int                          clamps;
   int                          hold_enters;
@@ -185,6 +189,7 @@ module tb;
   logic            [ADJ_W-1:0] adj_prev;
   logic                        en_prev;
   servo_cfg_t                  cfg_seen;
+  logic            [ NS_W-1:0] period_seen;
   logic            [     31:0] limit_seen;
   logic            [ADJ_W-1:0] freq_at_hold;
   bit                          in_holdover;
@@ -199,6 +204,7 @@ module tb;
   endfunction
 
   function automatic void tell_config();
+    mtsu_servo_model_ref_period(longint'(ref_period));
     void'(mtsu_servo_model_config(
         int'(cfg.en),
         int'(cfg.src),
@@ -257,6 +263,7 @@ module tb;
       return;
     end
     kinds[evt.kind]++;
+    updates_seen++;
     adj_model = mtsu_servo_model_adj();
     if (adj_model == real'(rate_limit) || adj_model == -real'(rate_limit)) begin
       clamps++;
@@ -327,10 +334,11 @@ module tb;
       end
     end else begin
       // settings as the servo sees them
-      if (cfg !== cfg_seen || rate_limit !== limit_seen) begin
+      if (cfg !== cfg_seen || rate_limit !== limit_seen || ref_period !== period_seen) begin
         tell_config();
-        cfg_seen   = cfg;
-        limit_seen = rate_limit;
+        cfg_seen    = cfg;
+        limit_seen  = rate_limit;
+        period_seen = ref_period;
       end
 
       // holdover, compared within a few cycles
@@ -555,6 +563,21 @@ module tb;
     send_raw(src, longint'(offset_ns * 65536.0), longint'(spacing_ns * 65536.0));
   endtask
 
+  // Updates against the grid rule as worked out by the scenario itself
+  task automatic expect_used(input bit used);
+    updates_expected += int'(used);
+    if (updates_seen != updates_expected) begin
+      fail($sformatf("sample at time base %h %s, %0d updates for %0d expected", last_tb[cfg.src],
+                     used ? "not used" : "used", updates_seen, updates_expected));
+      updates_expected = updates_seen;
+    end
+  endtask
+
+  task automatic send_used(input int src, input real spacing_ns, input bit used);
+    send_plant(src, spacing_ns);
+    expect_used(used);
+  endtask
+
   // gains for an interval of interval_ns: kp, ki per update, N samples
   task automatic configure_loop(input int src, input real interval_ns, input real kp, input real ki,
                                 input int n, input int m, input int step_ns, input int outlier_ns,
@@ -571,6 +594,7 @@ module tb;
     cfg.outlier_count = RUN_W'(m);
     cfg.interval = 32'(longint'(interval_ns));
     cfg.holdover = 32'(holdover_ns);
+    ref_period = NS_W'(interval_ns > 1e9 ? 1_000_000_000 : longint'(interval_ns));
     run_cycles(4);
   endtask
 
@@ -591,6 +615,8 @@ module tb;
     mtsu_servo_model_reset();
     cfg = SERVO_CFG_DEFAULT;
     cfg_seen = '0;
+    ref_period = TOD_CFG_DEFAULT.period;
+    period_seen = '0;
     run_cycles(7);
     rst_n = 1'b1;
     run_cycles(5);
@@ -659,13 +685,22 @@ module tb;
       send_plant(0, interval_ns);
     end
 
-    // samples early in the interval are discarded, three quarters is enough
-    send_plant(0, 0.5 * interval_ns);
-    send_plant(0, 0.2499 * interval_ns);
-    send_plant(0, 0.0001 * interval_ns);
-    send_raw(0, 100 * 65536, longint'(0.75 * interval_ns) * 65536 - 1);
+    // A sample is used from half a period before the boundary. A used
+    // sample off the grid leaves the grid in place, and one more than an
+    // interval late restarts it.
+    updates_expected = updates_seen;
+    send_used(0, 0.3 * interval_ns, 1'b0);
+    send_raw(0, 100 * 65536, longint'(0.2 * interval_ns) * 65536 - 1);
+    expect_used(1'b0);
     send_raw(0, 100 * 65536, 1);
-    send_plant(0, interval_ns);
+    expect_used(1'b1);
+    send_used(0, 0.5 * interval_ns, 1'b0);
+    send_used(0, interval_ns, 1'b1);
+    send_used(0, 2.6 * interval_ns, 1'b1);
+    send_used(0, 0.55 * interval_ns, 1'b1);
+    send_used(0, 0.9 * interval_ns, 1'b0);
+    send_used(0, 0.55 * interval_ns, 1'b1);
+    send_used(0, interval_ns, 1'b1);
 
     // the other source is taken and discarded
     send_ns(1, 5000.0, interval_ns);
@@ -901,6 +936,8 @@ module tb;
     rst_n = 1'b0;
     cfg = SERVO_CFG_DEFAULT;
     cfg_seen = '0;
+    ref_period = TOD_CFG_DEFAULT.period;
+    period_seen = '0;
     nominal = RATE_NOMINAL;
     rate_limit = TOD_CFG_DEFAULT.rate_limit;
     pps_smp_valid = 1'b0;
