@@ -578,6 +578,19 @@ module tb;
     expect_used(used);
   endtask
 
+  // plant sample at a raw time base
+  task automatic send_plant_at(input int src, input longint target, input bit used);
+    real dt = real'(target - plant_tb) / 65536.0;
+    real adj = real'($signed(stat.adj));
+    real value;
+
+    plant_x += (plant_ppm * 1e-6 + adj / real'(nominal)) * dt;
+    plant_tb = target;
+    value = plant_x + mtsu_servo_model_ref_noise();
+    send_raw(src, longint'(value * 65536.0), target - last_tb[src]);
+    expect_used(used);
+  endtask
+
   // gains for an interval of interval_ns: kp, ki per update, N samples
   task automatic configure_loop(input int src, input real interval_ns, input real kp, input real ki,
                                 input int n, input int m, input int step_ns, input int outlier_ns,
@@ -745,6 +758,91 @@ module tb;
     end
     enable(1'b0);
     rate_limit = TOD_CFG_DEFAULT.rate_limit;
+  endtask
+
+  // PPS pulses of period_ns with SERVO_INTERVAL k periods, numbered from the
+  // first after enable and jittered by up to a fifth of a period. Pulse
+  // missing is never sent. Every k-th pulse is used, and the pulse after a
+  // missing one on the grid takes its update without moving the grid. Past
+  // four intervals only the pulses near each boundary and one between are
+  // sent, which covers the longest intervals.
+  task automatic grid_pps(input real period_ns, input longint k, input longint missing);
+    longint period_raw = longint'(period_ns) * 65536;
+    longint origin;
+    longint index[$];
+
+    $display("%0t grid, PPS period %.0f ns, k %0d, pulse %0d missing", $realtime, period_ns, k,
+             missing);
+    configure_loop(0, period_ns * real'(k), 0.5, 0.1, 3, 3, 1000, 0, 64'hFFFF_FFFF);
+    ref_period = NS_W'(longint'(period_ns));
+    plant_x = 20.0;
+    plant_ppm = 0.0;
+    enable(1'b1);
+    for (longint j = 0; j <= 4; j++) begin
+      if (k <= 4) begin
+        for (longint i = j * k; i < (j + 1) * k; i++) begin
+          index.push_back(i);
+        end
+      end else begin
+        for (longint i = j * k - 2; i <= j * k + 1; i++) begin
+          if (i >= 0) begin
+            index.push_back(i);
+          end
+        end
+        index.push_back(j * k + k / 2);
+      end
+    end
+    index.push_back(5 * k);
+    origin = tb_now() + period_raw;
+    updates_expected = updates_seen;
+    foreach (index[n]) begin
+      longint jitter = longint'($urandom_range(400, 0)) - 200;
+
+      if (index[n] != missing) begin
+        send_plant_at(0, origin + index[n] * period_raw + jitter * (period_raw / 1000),
+                      index[n] % k == 0 || (missing % k == 0 && index[n] == missing + 1));
+      end
+    end
+    enable(1'b0);
+  endtask
+
+  // Mailbox samples at spacings given in intervals. G is an eighth of the
+  // interval, early samples near the boundary are used, a sample that drifts
+  // an interval less G late restarts the grid, and one used early leaves
+  // room for another before the next boundary.
+  task automatic grid_mailbox(input real interval_ns);
+    real spacing[$];
+    bit  used[$];
+
+    $display("%0t grid, mailbox, interval %.0f ns", $realtime, interval_ns);
+    configure_loop(1, interval_ns, 0.5, 0.1, 3, 3, 1000, 0, 64'hFFFF_FFFF);
+    plant_x = 20.0;
+    plant_ppm = 0.0;
+    enable(1'b1);
+    spacing = '{0.95, 0.95, 0.95, 0.03, 0.5, 0.5};
+    used = '{1, 1, 0, 1, 0, 1};
+    for (int i = 0; i < 15; i++) begin
+      spacing.push_back(1.07);
+      used.push_back(1'b1);
+    end
+    spacing = {spacing, 0.85, 0.1, 0.5, 0.5};
+    used = {used, 1'b1, 1'b1, 1'b0, 1'b1};
+    send_plant(1, interval_ns);
+    updates_expected = updates_seen;
+    foreach (spacing[i]) begin
+      send_plant_at(1, last_tb[1] + longint'(spacing[i] * interval_ns * 65536.0), used[i]);
+    end
+    enable(1'b0);
+  endtask
+
+  task automatic scenario_grid();
+    for (int k = 1; k <= 4; k++) begin
+      grid_pps(10_000.0, k, 2 * k);
+    end
+    grid_pps(1_000_000_000.0, 4, 9);
+    grid_pps(10_000.0, 400_000, 800_000);
+    grid_mailbox(40_000.0);
+    grid_mailbox(4_000_000_000.0);
   endtask
 
   // step amounts rounded to whole ns, ties away from zero
@@ -959,6 +1057,7 @@ module tb;
     scenario_middle_interval(2);
     scenario_middle_interval(15);
     scenario_max_interval();
+    scenario_grid();
     scenario_rounding();
     scenario_holdover();
     scenario_software_step();
