@@ -124,6 +124,9 @@
   int                servo_hold_leaves;
   int                servo_mismatches;
   int                servo_update_kind    [$];
+  longint            servo_grid_tb        [$];
+  real               servo_grid_t         [$];
+  bit                servo_grid_used      [$];
 
   function automatic longint servo_tb_now();
     return longint'(`MTSU_SERVO.tod.tb);
@@ -229,6 +232,18 @@
         servo_rtl_hold = 1'b0;
       end
 
+      // samples of the selected source, each marked when its update follows
+      if (`MTSU_SERVO.cfg.src ? `MTSU_SERVO.mbx_smp_valid && `MTSU_SERVO.mbx_smp_ready :
+          `MTSU_SERVO.pps_smp_valid && `MTSU_SERVO.pps_smp_ready) begin
+        servo_grid_tb.push_back(longint'(`MTSU_SERVO.cfg.src ? `MTSU_SERVO.mbx_smp.tb :
+                                         `MTSU_SERVO.pps_smp.tb));
+        servo_grid_t.push_back($realtime);
+        servo_grid_used.push_back(1'b0);
+      end
+      if (`MTSU_SERVO.evt.update && servo_grid_used.size() != 0) begin
+        servo_grid_used[servo_grid_used.size()-1] = 1'b1;
+      end
+
       // samples taken from the reference capture
       if (`MTSU_SERVO.pps_smp_valid && `MTSU_SERVO.pps_smp_ready) begin
         void'(mtsu_servo_model_sample(0, longint'(`MTSU_SERVO.pps_smp.offset),
@@ -287,6 +302,7 @@
 
   bit     servo_ref_on;
   bit     servo_ref_pps;
+  longint servo_ref_drop[$];
   real    servo_ref_period;
   real    servo_pps_width;
   longint servo_ref_next;
@@ -316,6 +332,15 @@
     servo_ref_on = 1'b1;
   endtask
 
+  function automatic bit servo_ref_dropped(input longint tick);
+    foreach (servo_ref_drop[i]) begin
+      if (servo_ref_drop[i] == tick) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // PPS pulses at the reference ticks, scheduled a few us ahead
   initial begin
     servo_ref_on = 1'b0;
@@ -334,7 +359,7 @@
         #(t_tick - $realtime - 3000.0);
         continue;
       end
-      if (t_tick > $realtime + 10.0) begin
+      if (t_tick > $realtime + 10.0 && !servo_ref_dropped(servo_ref_next)) begin
         u_pps.pulse(t_tick + mtsu_servo_model_ref_noise(), servo_pps_width);
       end
       servo_ref_next++;
@@ -557,8 +582,7 @@
     int  converged;
     real worst_ns;
 
-    // One pulse per interval, because with several the three-quarter gate
-    // spaces the used samples by fewer periods than the interval holds.
+    // one pulse per interval, so every pulse is used
     void'($value$plusargs("SERVO_INTERVAL=%f", interval_ns));
     period_ns = interval_ns;
     servo_bring_up();
@@ -881,6 +905,223 @@
   endtask
 
   // ==========================================================================
+  // Update grid
+  // ==========================================================================
+
+  // The grid rule applied to the recorded samples from index first on, with
+  // interval and tolerance in ns. It returns the number of samples whose use
+  // differs from the rule and the number used.
+  function automatic void servo_grid_rule(input int first, input real interval_ns,
+                                          input real tolerance_ns, output int wrong,
+                                          output int used);
+    longint step = longint'(interval_ns * 65536.0);
+    longint tolerance = longint'(tolerance_ns * 65536.0);
+    longint boundary;
+
+    wrong = 0;
+    used = 0;
+    for (int i = first; i < servo_grid_tb.size(); i++) begin
+      bit expect_used;
+
+      if (i == first) begin
+        expect_used = 1'b1;
+        boundary = servo_grid_tb[i];
+      end else begin
+        expect_used = servo_grid_tb[i] >= boundary + step - tolerance;
+        if (expect_used) begin
+          boundary += step;
+          if (servo_grid_tb[i] >= boundary + step - tolerance) begin
+            boundary = servo_grid_tb[i];
+          end
+        end
+      end
+      used += int'(expect_used);
+      if (expect_used != servo_grid_used[i]) begin
+        wrong++;
+        tb_error($sformatf("sample %0d at time base %.1f ns %s, the grid rule %s it",
+                           i - first, real'(servo_grid_tb[i] - servo_grid_tb[first]) / 65536.0,
+                           servo_grid_used[i] ? "used" : "discarded",
+                           expect_used ? "uses" : "discards"));
+      end
+    end
+  endfunction
+
+  // Used samples from index first on: their count, and the worst departure
+  // of their spacing from a whole number of intervals, in intervals
+  function automatic void servo_grid_spacing(input int first, input real interval_ns,
+                                             output int count, output string spacing,
+                                             output real worst);
+    longint last = -1;
+
+    count = 0;
+    spacing = "";
+    worst = 0.0;
+    for (int i = first; i < servo_grid_tb.size(); i++) begin
+      if (servo_grid_used[i]) begin
+        if (last >= 0) begin
+          real gap = real'(servo_grid_tb[i] - last) / 65536.0 / interval_ns;
+          real miss = gap - $floor(gap + 0.5);
+
+          spacing = {spacing, $sformatf(" %.3f", gap)};
+          if (miss < 0.0) begin
+            miss = -miss;
+          end
+          if (miss > worst) begin
+            worst = miss;
+          end
+        end
+        last = servo_grid_tb[i];
+        count++;
+      end
+    end
+  endfunction
+
+  // PPS source with SERVO_INTERVAL k periods over a span of periods, with
+  // up to two pulses missing, given by their distance from the first used
+  // one (0 for none)
+  task automatic servo_grid_pps(input real period_ns, input int k, input int span,
+                                input int drop_first, input int drop_second,
+                                input int used_expected);
+    int    first;
+    int    wrong;
+    int    used;
+    int    count;
+    real   worst;
+    string spacing;
+    real   t0;
+    real   interval_ns = period_ns * real'(k);
+    longint first_tick;
+
+    reg_write(R_SERVO_CTRL, 32'h0);
+    servo_program(0, interval_ns, 0.5, 0.1, 3, 3, 1000, 0, 64'd3_000_000_000);
+    first = servo_grid_tb.size();
+    servo_enable(0);
+
+    // pulses numbered from the first used one
+    t0 = $realtime;
+    forever begin
+      int found = -1;
+
+      for (int i = first; i < servo_grid_used.size(); i++) begin
+        if (servo_grid_used[i]) begin
+          found = i;
+          break;
+        end
+      end
+      if (found >= 0) begin
+        first = found;
+        break;
+      end
+      if ($realtime - t0 > 3.0 * period_ns) begin
+        tb_error("no PPS sample used after the servo was enabled");
+        return;
+      end
+      #500.0;
+    end
+    first_tick = longint'($floor(mtsu_servo_model_ref_at(servo_grid_t[first]) / period_ns));
+    servo_ref_drop.delete();
+    if (drop_first > 0) begin
+      servo_ref_drop.push_back(first_tick + longint'(drop_first));
+    end
+    if (drop_second > 0) begin
+      servo_ref_drop.push_back(first_tick + longint'(drop_second));
+    end
+    #((real'(span) - 0.5) * period_ns);
+    servo_ref_drop.delete();
+
+    servo_grid_rule(first, interval_ns, period_ns / 2.0, wrong, used);
+    servo_grid_spacing(first, interval_ns, count, spacing, worst);
+    $display("PPS period %.0f us, k %0d, %0d pulses missing: %0d of %0d samples used in %0d periods, %0d expected, spacing in intervals%s",
+             period_ns / 1000.0, k, int'(drop_first > 0) + int'(drop_second > 0), count,
+             servo_grid_tb.size() - first, span,
+             used_expected, spacing);
+    if (count != used_expected || used != used_expected) begin
+      tb_error($sformatf("%0d updates at k %0d, %0d by the grid rule, %0d expected", count, k,
+                         used, used_expected));
+    end
+    if (drop_first == 0 && worst > 0.001) begin
+      tb_error($sformatf("updates off the grid of k periods by %.4f intervals", worst));
+    end
+  endtask
+
+  // Mailbox samples written at the given instants, in intervals from the
+  // first, with G an eighth of the interval
+  task automatic servo_grid_mailbox(input real interval_ns, input real at[$],
+                                    input int used_expected);
+    int    first;
+    int    wrong;
+    int    used;
+    int    count;
+    real   worst;
+    string spacing;
+    real   t0;
+
+    reg_write(R_SERVO_CTRL, 32'h2);
+    servo_program(1, interval_ns, 0.5, 0.1, 3, 3, 1000, 0, 64'd3_000_000_000);
+    first = servo_grid_tb.size();
+    servo_enable(1);
+    #2000.0;
+    t0 = $realtime;
+    foreach (at[i]) begin
+      real wait_ns = t0 + at[i] * interval_ns - $realtime;
+
+      if (wait_ns > 0.0) begin
+        #(wait_ns);
+      end
+      servo_mbx_sample(0.0);
+    end
+    #2000.0;
+    servo_grid_rule(first, interval_ns, interval_ns / 8.0, wrong, used);
+    servo_grid_spacing(first, interval_ns, count, spacing, worst);
+    $display("mailbox interval %.0f us: %0d of %0d samples used, %0d expected, spacing in intervals%s",
+             interval_ns / 1000.0, count, servo_grid_tb.size() - first, used_expected, spacing);
+    if (servo_grid_tb.size() - first != at.size()) begin
+      tb_error($sformatf("%0d mailbox samples reached the servo, %0d written",
+                         servo_grid_tb.size() - first, at.size()));
+    end
+    if (count != used_expected || used != used_expected) begin
+      tb_error($sformatf("%0d updates, %0d by the grid rule, %0d expected", count, used,
+                         used_expected));
+    end
+  endtask
+
+  // Every k-th pulse over a fixed span at k of 1 to 4, a missing pulse on
+  // the grid and off it, and mailbox samples early, late, between
+  // boundaries and after a gap at two intervals
+  task automatic test_servo_grid();
+    string part = "all";
+    real   period_ns = 20_000.0;
+    real   at[$];
+
+    void'($value$plusargs("GRID=%s", part));
+    servo_bring_up();
+    if (part == "all" || part == "pps" || part == "missing") begin
+      servo_pps_setup(period_ns);
+      servo_ref_start(30.0, 5.0, 2.0);
+      #(3.0 * period_ns);
+    end
+    if (part == "all" || part == "pps") begin
+      for (int k = 1; k <= 4; k++) begin
+        servo_grid_pps(period_ns, k, 12, 0, 0, 11 / k + 1);
+      end
+    end
+    if (part == "all" || part == "missing") begin
+      servo_grid_pps(period_ns, 1, 8, 3, 0, 7);
+      servo_grid_pps(period_ns, 2, 12, 4, 9, 6);
+      servo_grid_pps(period_ns, 3, 12, 6, 0, 4);
+    end
+    if (part == "all" || part == "mailbox") begin
+      servo_ref_on = 1'b0;
+      servo_mbx_setup();
+      servo_ref_start(30.0, 5.0, 2.0);
+      at = '{0.0, 1.03, 1.97, 2.5, 3.02, 3.8, 4.01, 4.96, 6.04, 9.0, 10.02, 10.97};
+      servo_grid_mailbox(20_000.0, at, 10);
+      servo_grid_mailbox(100_000.0, at, 10);
+    end
+    servo_finish();
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -895,6 +1136,7 @@
       "servo_step_traffic":    test_servo_step_traffic();
       "servo_reset":           test_servo_reset();
       "servo_interval":        test_servo_interval();
+      "servo_grid":            test_servo_grid();
       default:                 found = 1'b0;
     endcase
   endtask
