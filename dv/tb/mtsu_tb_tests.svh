@@ -931,10 +931,11 @@
 
   `include "mtsu_tb_tests_ref.svh"
   `include "mtsu_tb_tests_servo.svh"
+  `include "mtsu_tb_tests_pps.svh"
 
-  // The reference and servo tests run in processes of their own. A simulator
-  // that inlines tasks into their caller's process then builds three smaller
-  // functions, which compile in a fraction of the time of one.
+  // The reference, servo and PPS output tests run in processes of their own.
+  // A simulator that inlines tasks into their caller's process then builds
+  // several smaller functions, which compile in a fraction of the time of one.
   string group_test;
   bit    group_ref_go = 1'b0;
   bit    group_ref_done = 1'b0;
@@ -942,6 +943,9 @@
   bit    group_servo_go = 1'b0;
   bit    group_servo_done = 1'b0;
   bit    group_servo_found = 1'b0;
+  bit    group_pps_go = 1'b0;
+  bit    group_pps_done = 1'b0;
+  bit    group_pps_found = 1'b0;
 
   initial begin
     wait (group_ref_go);
@@ -953,6 +957,12 @@
     wait (group_servo_go);
     run_servo_test(group_test, group_servo_found);
     group_servo_done = 1'b1;
+  end
+
+  initial begin
+    wait (group_pps_go);
+    run_pps_test(group_test, group_pps_found);
+    group_pps_done = 1'b1;
   end
 
   // ==========================================================================
@@ -998,6 +1008,10 @@
           wait (group_servo_done);
         end
         if (!group_ref_found && !group_servo_found) begin
+          group_pps_go = 1'b1;
+          wait (group_pps_done);
+        end
+        if (!group_ref_found && !group_servo_found && !group_pps_found) begin
           $fatal(1, "unknown test %s", name);
         end
       end
