@@ -195,8 +195,10 @@ The falling edge uses the PPS width as the offset.
 ``mtsu_model_servo.c`` runs the servo loop of the interface specification
 (sections 8.5 to 8.7) in double precision: step counting with the frequency
 replacement, outlier runs, the PI update, the clamp to the rate limit, step
-rounding with ties away from zero, interval gating, holdover and the restart
-after a software step or a change of source. The arithmetic shifts of the
+rounding with ties away from zero, the update grid, holdover and the restart
+after a software step or a change of source. The grid tolerance with the PPS
+source is half of REF_PERIOD, which the top-level testbench passes to the
+model from every write of that register. The arithmetic shifts of the
 loop description are applied as floor(), so the model and a correct design
 differ only by the rounding of the products. Every used sample queues the
 model's result, and ``mtsu_servo_model_check`` compares the next update of
@@ -331,6 +333,13 @@ marker_bit_error        One bit error in one marker while aligned               
 lane_clock_stop         One lane clock stopped for 100 us                                Recovery, no wrong valid stamp
 pps_default_period      Step to 3 us before a tick with the 1 s period                   Rise, code and fall on the edges
                                                                                          the model gives
+pps_step                100 us period, 200 ns width. Software steps forward and back,    Every pulse from each setup step
+                        with and without a carry into the seconds and by whole           on: rise, code within one step
+                        seconds, land 1, 50, 150 and 250 edges before a tick of the      and fall on the edges the model
+                        new time. A step forward over a tick, a step back over one and   gives, no missing or extra pulse
+                        steps during a pulse (forward, back with the tick reached while
+                        high, back with the tick after the pulse). Zero-size steps
+                        first measure the edge on which a step lands
 ======================= ================================================================ ==================================
 
 4.1 Reference capture tests
@@ -403,19 +412,30 @@ pps_default_period_in   Default 1 s period and window. Step to 40 us before a se
 The servo tests run one port with the port disabled, except
 ``servo_step_traffic``. Every update of the servo is checked against the
 model (section 2.4), and the time-of-day monitor of section 3 runs in every
-test. The following table lists them.
+test. A top-level run covers a few milliseconds, so SERVO_INTERVAL of
+seconds, up to the top of its range at 4,000,000,000 ns, is covered only in
+the servo unit testbench, which feeds the samples directly and drives its
+time base with jumps. The top-level tests cover the grid at intervals of
+20 us to 100 us. The following table lists them.
 
 ====================== ================================================================ ==================================
 Test                   Stimulus and checks                                              Figure or target
 ====================== ================================================================ ==================================
 servo (unit)           ``mtsu_servo`` alone with the time base driven with jumps,       Every update against the model,
                        about 460 updates at intervals of 10 us, 1 ms and 4 s, N and M   step amounts exact
-                       at 2 and 15, single outliers and agreeing runs, gating at
-                       exactly three quarters of the interval, clamps at a small rate
-                       limit, step rounding ties, holdover entry and exit, a source
+                       at 2 and 15, single outliers and agreeing runs, clamps at a
+                       small rate limit, step rounding ties, holdover entry and exit, a source
                        change in holdover and outside it, software steps in a step
                        run and while a servo step waits, step_ack delayed up to 40
-                       cycles, core resets mid-loop, two seeds
+                       cycles, core resets mid-loop, two seeds. The update grid is
+                       checked sample by sample against the rule worked out in the
+                       scenario: a sample half a period before the boundary, off-grid
+                       samples, a restart after a gap, PPS at k of 1 to 4 with a 10 us
+                       period and a pulse missing on the grid, k of 4 with a 1 s
+                       period, k of 400,000 with a 10 us period (SERVO_INTERVAL of
+                       4,000,000,000 ns, only the pulses near each boundary sent),
+                       and the mailbox at 40 us and at 4,000,000,000 ns with early,
+                       late and drifting samples and a restart
 servo_convergence      PPS reference 20 us behind and 50 ppm slow, 2 ns uniform noise,  One step, error held under 5 ns
                        1 ms period and interval, 1 us threshold, N of 3, kp 0.5,        within 20 updates
                        ki 0.1, 26 updates after the step
@@ -431,6 +451,12 @@ servo_step_traffic     Two ports at near line rate, a 20 us mailbox step with N 
 servo_reset            Core reset mid-loop, a read presented in reset                   First access 1.5 cycles after the
                                                                                         release, reset values, loop again
 servo_interval         Mailbox loop at 10 us and at 200 us                              Error under 5 ns in the second half
+servo_grid             PPS at a 20 us period with SERVO_INTERVAL of k periods, k of 1   Every sample used or discarded as
+                       to 4, over 12 periods (+GRID=pps). Pulses missing on and off     the grid rule gives, updates per
+                       the grid at k of 1, 2 and 3 (+GRID=missing). Mailbox samples     span (12, 6, 4, 3 at k of 1 to 4),
+                       up to 0.05 intervals early or late, between boundaries, 0.2      spacing a whole number of
+                       intervals early and after a gap, at 20 us and 100 us             intervals within 0.001
+                       (+GRID=mailbox)
 ====================== ================================================================ ==================================
 
 5. Cover points
