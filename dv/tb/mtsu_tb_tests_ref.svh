@@ -892,7 +892,7 @@
 
     // The first commit meets an idle servo and is used. The last is never
     // replaced and is taken once the update ends, then discarded because it
-    // is within three quarters of the interval. Only the middle one can be
+    // comes before the next grid boundary less G. Only the middle one can be
     // overwritten, so by accepted = used + discarded + overwritten the count
     // is at most one, and the test requires the overwrite.
     if (updates != 1 || ref_signed48(servo_ofs) != offsets[0]) begin
