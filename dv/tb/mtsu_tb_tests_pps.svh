@@ -18,6 +18,8 @@
   real        pps_epoch_edge_ns;
   logic [EPOCH_W-1:0] pps_epoch_q;
   real        pps_write_edge_ns;
+  real        pps_bus_ns[$];
+  tod_t       pps_bus[$];
 
   // Edge times are those of the rising edge that ends each cycle.
   always @(negedge clk) begin
@@ -34,6 +36,14 @@
       pps_seen[pps_seen.size()-1].fall_ns = $realtime - CORE_PERIOD_NS / 2.0;
     end
     pps_seen_q = pps_out;
+
+    // published time of the last edges, for the snapshot comparison
+    pps_bus_ns.push_back($realtime - CORE_PERIOD_NS / 2.0);
+    pps_bus.push_back(`MTSU_TOD_BUS);
+    if (pps_bus.size() > 64) begin
+      void'(pps_bus_ns.pop_front());
+      void'(pps_bus.pop_front());
+    end
 
     // edge after which the published epoch last changed
     if (`MTSU_TOD_BUS.epoch !== pps_epoch_q) begin
@@ -94,6 +104,13 @@
       p.loose = pps_near_whole(tick_rest / rate) || pps_near_whole((rest + pps_width_ns) / rate);
       if (pps_expected.size() != 0 &&
           p.rise_ns < pps_expected[pps_expected.size()-1].fall_ns - 0.1) begin
+        continue;
+      end
+
+      // a pulse ending on the edge of the next rise runs on into it
+      if (pps_expected.size() != 0 &&
+          p.rise_ns < pps_expected[pps_expected.size()-1].fall_ns + 0.1) begin
+        pps_expected[pps_expected.size()-1].fall_ns = p.fall_ns;
         continue;
       end
       pps_expected.push_back(p);
@@ -162,10 +179,35 @@
     reg_write(R_STEP_SEC_HI, {16'h0, sec[47:32]});
   endtask
 
+  // The landing edge is taken from the published time-of-day bus, so a
+  // snapshot must show the bus value of its own edge.
+  task automatic pps_check_bus();
+    snap_t s;
+    bit    found = 1'b0;
+
+    snapshot(s);
+    foreach (pps_bus[i]) begin
+      if (pps_bus_ns[i] > s.t_ns - 0.1 && pps_bus_ns[i] < s.t_ns + 0.1) begin
+        found = 1'b1;
+        if (longint'(pps_bus[i].sec) != s.sec || int'(pps_bus[i].ns) != s.ns ||
+            int'(pps_bus[i].frac) != s.frac || int'(pps_bus[i].epoch) != s.epoch) begin
+          tb_error($sformatf("snapshot %0d s %0d ns epoch %0d, bus of the same edge %0d s %0d ns epoch %0d",
+                             s.sec, s.ns, s.epoch, pps_bus[i].sec, pps_bus[i].ns,
+                             pps_bus[i].epoch));
+        end
+      end
+    end
+    if (!found) begin
+      tb_error("no bus value recorded for the edge of the snapshot");
+    end
+  endtask
+
   // Zero-size steps give the number of rising edges from the call to the
-  // edge on which the new epoch is first published.
+  // edge on which the new epoch is first published, and from the edge at
+  // which the STEP_CTRL write takes effect (59 by section 7.2).
   task automatic pps_measure_landing();
     int    seen[3];
+    int    after_write;
     snap_t s;
 
     for (int i = 0; i < 3; i++) begin
@@ -179,10 +221,16 @@
       mtsu_model_tod_step(s.epoch, 0, 0, 0);
       u_tod_mon.expect_step(1'b0, 0, 0);
       pps_issue(1'b0, call_ns);
-      repeat (40) @(negedge clk);
+      repeat (200) @(negedge clk);
       seen[i] = int'($floor((pps_epoch_edge_ns - call_ns) / CORE_PERIOD_NS + 0.5));
+      after_write = int'($floor((pps_epoch_edge_ns - pps_write_edge_ns) / CORE_PERIOD_NS + 0.5));
       $display("zero-size step: new epoch on rising edge %0d after the call, %0d after the STEP_CTRL write took effect",
-               seen[i], int'($floor((pps_epoch_edge_ns - pps_write_edge_ns) / CORE_PERIOD_NS + 0.5)));
+               seen[i], after_write);
+      if (after_write != 59) begin
+        tb_error($sformatf("step published %0d edges after the STEP_CTRL write took effect, 59 specified",
+                           after_write));
+      end
+      pps_check_bus();
     end
     check_tod(s);
     if (seen[0] != seen[1] || seen[1] != seen[2] || seen[0] < 1) begin
@@ -256,7 +304,7 @@
     pps_load_step(delta, neg, sec, ns);
     mtsu_model_tod_step(epoch_old, int'(neg), sec, ns);
     u_tod_mon.expect_step(neg, sec, longint'(ns));
-    while ($realtime < planned_call_ns - CORE_PERIOD_NS) begin
+    while ($realtime < planned_call_ns - 1.5 * CORE_PERIOD_NS) begin
       @(negedge clk);
     end
     pps_issue(neg, call_ns);
@@ -274,9 +322,13 @@
     while ($realtime < end_ns) begin
       @(negedge clk);
     end
+    // the pulses expected from where the step really landed
     if (pps_epoch_edge_ns - land_ns > 0.1 || land_ns - pps_epoch_edge_ns > 0.1) begin
       tb_error($sformatf("%s: step published %.1f edges from the planned edge", name,
                          (pps_epoch_edge_ns - land_ns) / CORE_PERIOD_NS));
+      if (pps_epoch_edge_ns > call_ns) begin
+        land_ns = pps_epoch_edge_ns;
+      end
     end
     pps_expected.delete();
     pps_expect_segment(setup_ns, land_ns - CORE_PERIOD_NS, epoch_old);
