@@ -807,9 +807,10 @@ module tb;
   endtask
 
   // Mailbox samples at spacings given in intervals. G is an eighth of the
-  // interval, early samples near the boundary are used, a sample that drifts
-  // an interval less G late restarts the grid, and one used early leaves
-  // room for another before the next boundary.
+  // interval, early samples near the boundary are used, and a sample that
+  // drifts an interval less G late restarts the grid. The sample after the
+  // restart is used early, and one where the old grid had its boundary is
+  // discarded.
   task automatic grid_mailbox(input real interval_ns);
     real spacing[$];
     bit  used[$];
@@ -825,8 +826,8 @@ module tb;
       spacing.push_back(1.07);
       used.push_back(1'b1);
     end
-    spacing = {spacing, 0.85, 0.1, 0.5, 0.5};
-    used = {used, 1'b1, 1'b1, 1'b0, 1'b1};
+    spacing = {spacing, 0.9, 0.1, 0.5, 0.5};
+    used = {used, 1'b1, 1'b0, 1'b0, 1'b1};
     send_plant(1, interval_ns);
     updates_expected = updates_seen;
     foreach (spacing[i]) begin
