@@ -111,6 +111,7 @@ module tb;
       .cfg          (cfg),
       .nominal      (nominal),
       .rate_limit   (rate_limit),
+      .period       (ref_period),
       .tod          (tod),
       .pps_smp_valid(pps_smp_valid),
       .pps_smp      (pps_smp),
