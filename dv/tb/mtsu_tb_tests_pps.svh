@@ -11,6 +11,7 @@
     real fall_ns;
     int  code;
     bit  loose;
+    bit  width_open;
   } pps_pulse_t;
 
   pps_pulse_t pps_seen[$];
@@ -30,6 +31,7 @@
       p.fall_ns = -1.0;
       p.code = int'(pps_code_out);
       p.loose = 1'b0;
+      p.width_open = 1'b0;
       pps_seen.push_back(p);
     end
     if (pps_out !== 1'b1 && pps_seen_q === 1'b1 && pps_seen.size() != 0) begin
@@ -102,6 +104,7 @@
       code = $floor(rest * 65536.0 / real'(pps_delay_step));
       p.code = code > 255.0 ? 255 : int'(code);
       p.loose = pps_near_whole(tick_rest / rate) || pps_near_whole((rest + pps_width_ns) / rate);
+      p.width_open = 1'b0;
       if (pps_expected.size() != 0 &&
           p.rise_ns < pps_expected[pps_expected.size()-1].fall_ns - 0.1) begin
         continue;
@@ -147,8 +150,9 @@
         tb_error($sformatf("%s: pulse %0d code %0d, model %0d", name, i, seen[i].code,
                            pps_expected[i].code));
       end
-      if (seen[i].fall_ns < 0.0 || seen[i].fall_ns - pps_expected[i].fall_ns > slack ||
-          pps_expected[i].fall_ns - seen[i].fall_ns > slack) begin
+      if (!pps_expected[i].width_open && (seen[i].fall_ns < 0.0 ||
+          seen[i].fall_ns - pps_expected[i].fall_ns > slack ||
+          pps_expected[i].fall_ns - seen[i].fall_ns > slack)) begin
         tb_error($sformatf("%s: pulse %0d fell %.1f cycles off the last edge before its tick plus the width",
                            name, i, fall_miss));
       end
@@ -337,6 +341,47 @@
     check_tod(s);
   endtask
 
+  // A new period and width written before a step apply at the first tick
+  // after it. That tick's width is left open, and the two after it are
+  // checked with the new settings.
+  task automatic pps_config_then_step(input real base);
+    snap_t s;
+    real   land_ns;
+    real   tick_ns;
+    real   old_period = pps_period_ns;
+    real   old_width = pps_width_ns;
+    int    first;
+    longint delta;
+    longint magnitude;
+
+    check_tod(s);
+    reg_write(R_REF_PERIOD, 32'd50_000);
+    reg_write(R_PPS_WIDTH, 32'd300);
+    delta = longint'($floor(base + 3e6 - 30e3 - pps_tod_ns(last_snap.t_ns) + 0.5));
+    magnitude = delta < 0 ? -delta : delta;
+    tod_step(delta < 0, magnitude / 1_000_000_000, int'(magnitude % 1_000_000_000));
+    land_ns = pps_epoch_edge_ns;
+    #(3.5 * 50_000.0);
+
+    // the tick on the old period, then two on the new
+    pps_expected.delete();
+    pps_expect_segment(land_ns, land_ns + 40e3, last_snap.epoch);
+    first = pps_expected.size();
+    if (first != 1) begin
+      tb_error($sformatf("config then step: %0d pulses expected before the new period", first));
+    end else begin
+      pps_expected[0].width_open = 1'b1;
+      pps_period_ns = 50_000.0;
+      pps_width_ns = 300.0;
+      pps_expect_segment(pps_expected[0].rise_ns + CORE_PERIOD_NS, $realtime - 10e3,
+                         last_snap.epoch);
+      pps_compare("period and width written before a step", land_ns, $realtime - 10e3);
+    end
+    pps_period_ns = old_period;
+    pps_width_ns = old_width;
+    check_tod(s);
+  endtask
+
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -355,13 +400,17 @@
     pps_width_ns = 200.0;
     pps_delay_step = 655;
     period = pps_period_ns;
-    reg_write(R_REF_PERIOD, 32'(longint'(pps_period_ns)));
-    reg_write(R_PPS_WIDTH, 32'(longint'(pps_width_ns)));
 
     // the new period and width apply at the tick of the next second
     check_tod(s);
-    tod_step(1'b0, 0, 1_000_000_000 - s.ns - 5000);
+    tod_step(1'b0, 0, 1_000_000_000 - s.ns - 20000);
+    reg_write(R_REF_PERIOD, 32'(longint'(pps_period_ns)));
+    reg_write(R_PPS_WIDTH, 32'(longint'(pps_width_ns)));
     #(3.0 * pps_period_ns);
+    if (pps_seen.size() != 3) begin
+      tb_error($sformatf("%0d pulses at the 1 s tick and the two after it, 3 expected",
+                         pps_seen.size()));
+    end
     pps_measure_landing();
     $display("steps land on rising edge %0d after the call", pps_land_cycles);
 
@@ -391,6 +440,7 @@
              -150);
     pps_case("back during a pulse, tick after it", base + 500e6 + period + 100.0, 0.0, 0, 1'b1,
              -5000);
+    pps_config_then_step(base);
     $display("PPS output checked across %0d steps, %0d pulses seen", u_tod_mon.steps_seen,
              pps_seen.size());
   endtask
