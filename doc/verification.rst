@@ -338,8 +338,10 @@ pps_step                100 us period, 200 ns width. Software steps forward and 
                         seconds, land 1, 50, 150 and 250 edges before a tick of the      and fall on the edges the model
                         new time. A step forward over a tick, a step back over one and   gives, no missing or extra pulse
                         steps during a pulse (forward, back with the tick reached while
-                        high, back with the tick after the pulse). Zero-size steps
-                        first measure the edge on which a step lands
+                        high, back with the tick after the pulse), and a new period and
+                        width written before a step. Zero-size steps first measure the
+                        edge on which a step lands, 59 edges after the STEP_CTRL write
+                        takes effect, and a step placed on another edge is tried again
 ======================= ================================================================ ==================================
 
 4.1 Reference capture tests
@@ -422,7 +424,7 @@ time base with jumps. The top-level tests cover the grid at intervals of
 Test                   Stimulus and checks                                              Figure or target
 ====================== ================================================================ ==================================
 servo (unit)           ``mtsu_servo`` alone with the time base driven with jumps,       Every update against the model,
-                       about 460 updates at intervals of 10 us, 1 ms and 4 s, N and M   step amounts exact
+                       about 540 updates at intervals of 10 us, 1 ms and 4 s, N and M   step amounts exact
                        at 2 and 15, single outliers and agreeing runs, clamps at a
                        small rate limit, step rounding ties, holdover entry and exit, a source
                        change in holdover and outside it, software steps in a step
