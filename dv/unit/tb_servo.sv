@@ -35,6 +35,7 @@ module tb;
   );
   import "DPI-C" function int mtsu_servo_model_poll(input longint tb_now);
   import "DPI-C" function void mtsu_servo_model_sw_step(input longint tb_now);
+  import "DPI-C" function void mtsu_servo_model_ref_period(input longint period_ns);
   import "DPI-C" function int mtsu_servo_model_pending();
   import "DPI-C" function int mtsu_servo_model_check(
     input int kind,
@@ -81,6 +82,7 @@ module tb;
   logic                     clk;
   logic                     rst_n;
   servo_cfg_t               cfg;
+  logic        [  NS_W-1:0] ref_period;
   logic        [RATE_W-1:0] nominal;
   logic        [      31:0] rate_limit;
   tod_t                     tod;
@@ -109,6 +111,7 @@ module tb;
       .cfg          (cfg),
       .nominal      (nominal),
       .rate_limit   (rate_limit),
+      .period       (ref_period),
       .tod          (tod),
       .pps_smp_valid(pps_smp_valid),
       .pps_smp      (pps_smp),
@@ -167,6 +170,8 @@ module tb;
   // ==========================================================================
 
   int                          errors;
+  int                          updates_seen;
+  int                          updates_expected;
   int                          kinds               [4];
   int                          clamps;
   int                          hold_enters;
@@ -185,6 +190,7 @@ module tb;
   logic            [ADJ_W-1:0] adj_prev;
   logic                        en_prev;
   servo_cfg_t                  cfg_seen;
+  logic            [ NS_W-1:0] period_seen;
   logic            [     31:0] limit_seen;
   logic            [ADJ_W-1:0] freq_at_hold;
   bit                          in_holdover;
@@ -199,6 +205,7 @@ module tb;
   endfunction
 
   function automatic void tell_config();
+    mtsu_servo_model_ref_period(longint'(ref_period));
     void'(mtsu_servo_model_config(
         int'(cfg.en),
         int'(cfg.src),
@@ -257,6 +264,7 @@ module tb;
       return;
     end
     kinds[evt.kind]++;
+    updates_seen++;
     adj_model = mtsu_servo_model_adj();
     if (adj_model == real'(rate_limit) || adj_model == -real'(rate_limit)) begin
       clamps++;
@@ -327,10 +335,11 @@ module tb;
       end
     end else begin
       // settings as the servo sees them
-      if (cfg !== cfg_seen || rate_limit !== limit_seen) begin
+      if (cfg !== cfg_seen || rate_limit !== limit_seen || ref_period !== period_seen) begin
         tell_config();
-        cfg_seen   = cfg;
-        limit_seen = rate_limit;
+        cfg_seen    = cfg;
+        limit_seen  = rate_limit;
+        period_seen = ref_period;
       end
 
       // holdover, compared within a few cycles
@@ -555,6 +564,34 @@ module tb;
     send_raw(src, longint'(offset_ns * 65536.0), longint'(spacing_ns * 65536.0));
   endtask
 
+  // Updates against the grid rule as worked out by the scenario itself
+  task automatic expect_used(input bit used);
+    updates_expected += int'(used);
+    if (updates_seen != updates_expected) begin
+      fail($sformatf("sample at time base %h %s, %0d updates for %0d expected", last_tb[cfg.src],
+                     used ? "not used" : "used", updates_seen, updates_expected));
+      updates_expected = updates_seen;
+    end
+  endtask
+
+  task automatic send_used(input int src, input real spacing_ns, input bit used);
+    send_plant(src, spacing_ns);
+    expect_used(used);
+  endtask
+
+  // plant sample at a raw time base
+  task automatic send_plant_at(input int src, input longint target, input bit used);
+    real dt = real'(target - plant_tb) / 65536.0;
+    real adj = real'($signed(stat.adj));
+    real value;
+
+    plant_x += (plant_ppm * 1e-6 + adj / real'(nominal)) * dt;
+    plant_tb = target;
+    value = plant_x + mtsu_servo_model_ref_noise();
+    send_raw(src, longint'(value * 65536.0), target - last_tb[src]);
+    expect_used(used);
+  endtask
+
   // gains for an interval of interval_ns: kp, ki per update, N samples
   task automatic configure_loop(input int src, input real interval_ns, input real kp, input real ki,
                                 input int n, input int m, input int step_ns, input int outlier_ns,
@@ -571,6 +608,7 @@ module tb;
     cfg.outlier_count = RUN_W'(m);
     cfg.interval = 32'(longint'(interval_ns));
     cfg.holdover = 32'(holdover_ns);
+    ref_period = NS_W'(interval_ns > 1e9 ? 1_000_000_000 : longint'(interval_ns));
     run_cycles(4);
   endtask
 
@@ -591,6 +629,8 @@ module tb;
     mtsu_servo_model_reset();
     cfg = SERVO_CFG_DEFAULT;
     cfg_seen = '0;
+    ref_period = TOD_CFG_DEFAULT.period;
+    period_seen = '0;
     run_cycles(7);
     rst_n = 1'b1;
     run_cycles(5);
@@ -659,13 +699,22 @@ module tb;
       send_plant(0, interval_ns);
     end
 
-    // samples early in the interval are discarded, three quarters is enough
-    send_plant(0, 0.5 * interval_ns);
-    send_plant(0, 0.2499 * interval_ns);
-    send_plant(0, 0.0001 * interval_ns);
-    send_raw(0, 100 * 65536, longint'(0.75 * interval_ns) * 65536 - 1);
+    // A sample is used from half a period before the boundary. A used
+    // sample off the grid leaves the grid in place, and one more than an
+    // interval late restarts it.
+    updates_expected = updates_seen;
+    send_used(0, 0.3 * interval_ns, 1'b0);
+    send_raw(0, 100 * 65536, longint'(0.2 * interval_ns) * 65536 - 1);
+    expect_used(1'b0);
     send_raw(0, 100 * 65536, 1);
-    send_plant(0, interval_ns);
+    expect_used(1'b1);
+    send_used(0, 0.5 * interval_ns, 1'b0);
+    send_used(0, interval_ns, 1'b1);
+    send_used(0, 2.6 * interval_ns, 1'b1);
+    send_used(0, 0.55 * interval_ns, 1'b1);
+    send_used(0, 0.9 * interval_ns, 1'b0);
+    send_used(0, 0.55 * interval_ns, 1'b1);
+    send_used(0, interval_ns, 1'b1);
 
     // the other source is taken and discarded
     send_ns(1, 5000.0, interval_ns);
@@ -710,6 +759,92 @@ module tb;
     end
     enable(1'b0);
     rate_limit = TOD_CFG_DEFAULT.rate_limit;
+  endtask
+
+  // PPS pulses of period_ns with SERVO_INTERVAL k periods, numbered from the
+  // first after enable and jittered by up to a fifth of a period. Pulse
+  // missing is never sent. Every k-th pulse is used, and the pulse after a
+  // missing one on the grid takes its update without moving the grid. Past
+  // four intervals only the pulses near each boundary and one between are
+  // sent, which covers the longest intervals.
+  task automatic grid_pps(input real period_ns, input longint k, input longint missing);
+    longint period_raw = longint'(period_ns) * 65536;
+    longint origin;
+    longint index[$];
+
+    $display("%0t grid, PPS period %.0f ns, k %0d, pulse %0d missing", $realtime, period_ns, k,
+             missing);
+    configure_loop(0, period_ns * real'(k), 0.5, 0.1, 3, 3, 1000, 0, 64'hFFFF_FFFF);
+    ref_period = NS_W'(longint'(period_ns));
+    plant_x = 20.0;
+    plant_ppm = 0.0;
+    enable(1'b1);
+    for (longint j = 0; j <= 4; j++) begin
+      if (k <= 4) begin
+        for (longint i = j * k; i < (j + 1) * k; i++) begin
+          index.push_back(i);
+        end
+      end else begin
+        for (longint i = j * k - 2; i <= j * k + 1; i++) begin
+          if (i >= 0) begin
+            index.push_back(i);
+          end
+        end
+        index.push_back(j * k + k / 2);
+      end
+    end
+    index.push_back(5 * k);
+    origin = tb_now() + period_raw;
+    updates_expected = updates_seen;
+    foreach (index[n]) begin
+      longint jitter = longint'($urandom_range(400, 0)) - 200;
+
+      if (index[n] != missing) begin
+        send_plant_at(0, origin + index[n] * period_raw + jitter * (period_raw / 1000),
+                      index[n] % k == 0 || (missing % k == 0 && index[n] == missing + 1));
+      end
+    end
+    enable(1'b0);
+  endtask
+
+  // Mailbox samples at spacings given in intervals. G is an eighth of the
+  // interval, early samples near the boundary are used, and a sample that
+  // drifts an interval less G late restarts the grid. The sample after the
+  // restart is used early, and one where the old grid had its boundary is
+  // discarded.
+  task automatic grid_mailbox(input real interval_ns);
+    real spacing[$];
+    bit  used[$];
+
+    $display("%0t grid, mailbox, interval %.0f ns", $realtime, interval_ns);
+    configure_loop(1, interval_ns, 0.5, 0.1, 3, 3, 1000, 0, 64'hFFFF_FFFF);
+    plant_x = 20.0;
+    plant_ppm = 0.0;
+    enable(1'b1);
+    spacing = '{0.95, 0.95, 0.95, 0.03, 0.5, 0.5};
+    used = '{1, 1, 0, 1, 0, 1};
+    for (int i = 0; i < 15; i++) begin
+      spacing.push_back(1.07);
+      used.push_back(1'b1);
+    end
+    spacing = {spacing, 0.9, 0.1, 0.5, 0.5};
+    used = {used, 1'b1, 1'b0, 1'b0, 1'b1};
+    send_plant(1, interval_ns);
+    updates_expected = updates_seen;
+    foreach (spacing[i]) begin
+      send_plant_at(1, last_tb[1] + longint'(spacing[i] * interval_ns * 65536.0), used[i]);
+    end
+    enable(1'b0);
+  endtask
+
+  task automatic scenario_grid();
+    for (int k = 1; k <= 4; k++) begin
+      grid_pps(10_000.0, k, 2 * k);
+    end
+    grid_pps(1_000_000_000.0, 4, 9);
+    grid_pps(10_000.0, 400_000, 800_000);
+    grid_mailbox(40_000.0);
+    grid_mailbox(4_000_000_000.0);
   endtask
 
   // step amounts rounded to whole ns, ties away from zero
@@ -901,6 +1036,8 @@ module tb;
     rst_n = 1'b0;
     cfg = SERVO_CFG_DEFAULT;
     cfg_seen = '0;
+    ref_period = TOD_CFG_DEFAULT.period;
+    period_seen = '0;
     nominal = RATE_NOMINAL;
     rate_limit = TOD_CFG_DEFAULT.rate_limit;
     pps_smp_valid = 1'b0;
@@ -922,6 +1059,7 @@ module tb;
     scenario_middle_interval(2);
     scenario_middle_interval(15);
     scenario_max_interval();
+    scenario_grid();
     scenario_rounding();
     scenario_holdover();
     scenario_software_step();
