@@ -45,26 +45,26 @@ module mtsu_tod
   localparam logic [NSH_W-1:0] NS_H = NSH_W'(30517);
   localparam logic [NSL_W-1:0] NS_L = NSL_W'(18944);
 
-  // cycles from the aligned time to the published bus, which gives the PPS
-  // unit its lead
+  // cycles from the aligned time to the published bus, the PPS lead
   localparam int PPS_LEAD = 16;
 
   // cycles between two applies, so the normalizing pipeline drains first
   localparam int GAP_CYCLES = 8;
 
   // one-hot, so each step of the sequence enables its registers from one bit
-  typedef enum logic [10:0] {
-    STP_IDLE    = 11'b00000000001,
-    STP_PREP_LO = 11'b00000000010,
-    STP_PREP_HI = 11'b00000000100,
-    STP_NS_LO   = 11'b00000001000,
-    STP_NS_HI   = 11'b00000010000,
-    STP_NORM_LO = 11'b00000100000,
-    STP_NORM_HI = 11'b00001000000,
-    STP_SEC_LO  = 11'b00010000000,
-    STP_SEC_HI  = 11'b00100000000,
-    STP_APPLY   = 11'b01000000000,
-    STP_GAP     = 11'b10000000000
+  typedef enum logic [11:0] {
+    STP_IDLE    = 12'b000000000001,
+    STP_PREP_LO = 12'b000000000010,
+    STP_PREP_HI = 12'b000000000100,
+    STP_NS_LO   = 12'b000000001000,
+    STP_NS_HI   = 12'b000000010000,
+    STP_NORM_LO = 12'b000000100000,
+    STP_NORM_HI = 12'b000001000000,
+    STP_SEC_LO  = 12'b000010000000,
+    STP_SEC_HI  = 12'b000100000000,
+    STP_WAIT    = 12'b001000000000,
+    STP_APPLY   = 12'b010000000000,
+    STP_GAP     = 12'b100000000000
   } stp_state_e;
 
   // ==========================================================================
@@ -353,6 +353,7 @@ module mtsu_tod
   logic       [  SEC_W-1:0] old_sec_q;
   logic       [EPOCH_W-1:0] epoch_q;
   logic                     apply;
+  logic                     pps_ready;
 
   logic       [    NSL_W:0] prep_lo;
   logic       [    NSH_W:0] norm_hi;
@@ -468,7 +469,16 @@ module mtsu_tod
         end
         STP_SEC_HI: begin
           next_sec_q <= {sec_hi_q + SHALF_W'(sec_lo_q[SHALF_W]), sec_lo_q[SHALF_W-1:0]};
-          stp_q      <= STP_APPLY;
+          stp_q      <= STP_WAIT;
+        end
+
+        // The PPS unit needs the tick grid of the new offset first. Its
+        // search takes a fixed time, so the apply follows the request at a
+        // fixed latency for both signs.
+        STP_WAIT: begin
+          if (pps_ready) begin
+            stp_q <= STP_APPLY;
+          end
         end
 
         STP_APPLY: begin
@@ -605,11 +615,9 @@ module mtsu_tod
   // Early time and PPS
   // ==========================================================================
 
-  tod_t             early;
-  logic             early_wrap;
-  logic             early_restart;
-  logic [SEC_W-1:0] early_sec_q;
-  logic [      3:0] fill_q;
+  tod_t       early;
+  logic       early_restart;
+  logic [3:0] fill_q;
 
   assign early.tb    = nrm_tb_q[NRM_STAGES];
   assign early.sec   = n6_sec_q;
@@ -619,10 +627,8 @@ module mtsu_tod
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      early_sec_q <= '0;
-      fill_q      <= '0;
+      fill_q <= '0;
     end else begin
-      early_sec_q <= early.sec;
       if (fill_q != '1) begin
         fill_q <= fill_q + 1'b1;
       end
@@ -630,8 +636,7 @@ module mtsu_tod
   end
 
   // the PPS search waits until reset values have left the pipeline
-  assign early_wrap    = (early.sec != early_sec_q) && !nrm_first_q[NRM_STAGES];
-  assign early_restart = nrm_first_q[NRM_STAGES] || (fill_q != '1);
+  assign early_restart = (fill_q != '1);
 
   mtsu_tod_pps #(
       .LEAD(PPS_LEAD)
@@ -644,8 +649,13 @@ module mtsu_tod
       .ns        (early.ns),
       .frac      (early.frac),
       .tb        (early.tb),
-      .wrap      (early_wrap),
-      .stepped   (early_restart),
+      .restart   (early_restart),
+      .stepped   (nrm_first_q[NRM_STAGES]),
+      .step_start(step_valid),
+      .step_ns   (step.ns),
+      .step_neg  (step.neg),
+      .step_ready(pps_ready),
+      .step_apply(apply && real_q),
       .pps_out   (pps_out),
       .pps_code  (pps_code)
   );

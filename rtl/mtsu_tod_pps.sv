@@ -17,8 +17,14 @@ module mtsu_tod_pps
     input logic [  NS_W-1:0] ns,
     input logic [FRAC_W-1:0] frac,
     input logic [  TB_W-1:0] tb,
-    input logic              wrap,
+    input logic              restart,
     input logic              stepped,
+
+    input  logic            step_start,
+    input  logic [NS_W-1:0] step_ns,
+    input  logic            step_neg,
+    output logic            step_ready,
+    input  logic            step_apply,
 
     output logic       pps_out,
     output logic [7:0] pps_code
@@ -29,239 +35,290 @@ module mtsu_tod_pps
   // ==========================================================================
 
   localparam int LO_W = 16;
-  localparam int HI_W = NS_W - LO_W;
-  localparam int DHI_W = NS_W + 1 - LO_W;
   localparam int ELAP_W = 32;
-  localparam int EHALF_W = ELAP_W / 2;
+  localparam int HI_W = ELAP_W - LO_W - 1;
   localparam int REM_W = 24;
   localparam int DREM_W = 20;
   localparam int DIV_W = 5;
   localparam int DLY_CODE_W = 8;
+  localparam int GRIDS = 2;
 
   // the rise and the fall are decided three cycles after their sample
   localparam int DETECT = 3;
   localparam int RISE_AT = LEAD - DETECT - 2;
 
-  // cycles for the compare pipeline to use a new tick
-  localparam int SETTLE = 3;
+  // cycles before a compare sees a rewritten tick
+  localparam int SETTLE = 2;
 
-  // one-hot, which keeps the state decode off the division path
-  typedef enum logic [9:0] {
-    PPS_START   = 10'b0000000001,
-    PPS_DIV_LO  = 10'b0000000010,
-    PPS_DIV_HI  = 10'b0000000100,
-    PPS_GAP_LO  = 10'b0000001000,
-    PPS_GAP_HI  = 10'b0000010000,
-    PPS_TICK_LO = 10'b0000100000,
-    PPS_TICK_HI = 10'b0001000000,
-    PPS_ARMED   = 10'b0010000000,
-    PPS_ADV_LO  = 10'b0100000000,
-    PPS_ADV_HI  = 10'b1000000000
+  typedef enum logic [5:0] {
+    PPS_START = 6'b000001,
+    PPS_DIV   = 6'b000010,
+    PPS_GAP   = 6'b000100,
+    PPS_LOAD  = 6'b001000,
+    PPS_ARMED = 6'b010000,
+    PPS_READY = 6'b100000
   } pps_state_e;
 
   // ==========================================================================
-  // Tick compare
+  // Sample window
   // ==========================================================================
 
-  logic [  NS_W-1:0] tick_q;
-  logic [       1:0] fresh_q;
-  logic [    LO_W:0] cmp_lo_q;
-  logic [  HI_W-1:0] cmp_ns_hi_q;
-  logic [       7:0] cmp_d8_q;
-  logic [FRAC_W-1:0] cmp_frac_q;
-  logic [       2:1] cmp_wrap_q;
-  logic [       2:1] cmp_step_q;
-  logic [ELAP_W-1:0] cmp_tb_q;
-  logic              ge_q;
-  logic              ge_prev_q;
+  // Ticks are held on the time base, which a step never moves. Each grid is
+  // the ticks of one time-of-day offset, and every sample is tagged with the
+  // grid of the offset it carries.
+  logic [ELAP_W-1:0] elap;
+  logic              cur_q;
+  logic              tag;
+
+  assign elap = tb[TB_FRAC_W+ELAP_W-1:TB_FRAC_W];
+  assign tag  = stepped ? !cur_q : cur_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_q <= 1'b0;
+    end else begin
+      cur_q <= tag;
+    end
+  end
+
+  // ==========================================================================
+  // Tick grids
+  // ==========================================================================
+
+  logic       [ GRIDS-1:0][ELAP_W-1:0] tick_q;
+  logic       [ GRIDS-1:0][ELAP_W-1:0] tick_next_q;
+  logic       [ GRIDS-1:0]             adv;
+  logic       [ GRIDS-1:0]             reach;
+  logic       [ GRIDS-1:0]             ge;
+  logic       [ GRIDS-1:0]             ge_prev;
+  logic       [ GRIDS-1:0][       7:0] gap8;
+  logic       [ GRIDS-1:0]             load;
+  logic       [ELAP_W-1:0]             load_val_q;
+  pps_state_e                          state_q;
+
+  for (genvar g = 0; g < GRIDS; g++) begin : g_grid
+    logic [LO_W:0] cmp_lo_q;
+    logic [HI_W:0] cmp_tb_hi_q;
+    logic [HI_W:0] cmp_tick_hi_q;
+    logic [   7:0] cmp_d8_q;
+    logic [   1:0] chg_q;
+    logic          wr_q;
+    logic [   1:0] settle_q;
+    logic          ge_q;
+    logic          ge_prev_q;
+    logic [HI_W:0] cmp_hi;
+
+    assign cmp_hi = cmp_tb_hi_q - cmp_tick_hi_q - (HI_W + 1)'(cmp_lo_q[LO_W]);
+
+    // time base against the tick, low half then high half
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cmp_lo_q      <= '0;
+        cmp_tb_hi_q   <= '0;
+        cmp_tick_hi_q <= '0;
+        cmp_d8_q      <= '0;
+        chg_q         <= '0;
+        ge_q          <= 1'b0;
+        ge_prev_q     <= 1'b0;
+      end else begin
+        cmp_lo_q      <= {1'b0, elap[LO_W-1:0]} - {1'b0, tick_q[g][LO_W-1:0]};
+        cmp_tb_hi_q   <= elap[ELAP_W-1:LO_W];
+        cmp_tick_hi_q <= tick_q[g][ELAP_W-1:LO_W];
+        cmp_d8_q      <= tick_q[g][7:0] - elap[7:0];
+        chg_q         <= {chg_q[0], wr_q};
+        ge_q          <= !cmp_hi[HI_W];
+        ge_prev_q     <= ge_q;
+      end
+    end
+
+    // A grid moves on by one period whenever the time base has reached its
+    // tick, whether or not a sample of its own offset saw the crossing. A
+    // freshly loaded grid catches up the same way.
+    assign ge[g]      = ge_q;
+    assign ge_prev[g] = ge_prev_q;
+    assign gap8[g]    = cmp_d8_q;
+    assign adv[g]     = ge_q && (settle_q == '0) && !load[g];
+    assign reach[g]   = adv[g] && !ge_prev_q && !chg_q[1];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tick_q[g]      <= '0;
+        tick_next_q[g] <= '0;
+        wr_q           <= 1'b0;
+        settle_q       <= 2'(SETTLE);
+      end else begin
+        tick_next_q[g] <= tick_q[g] + ELAP_W'(period);
+        wr_q           <= load[g] || adv[g];
+        if (load[g]) begin
+          tick_q[g] <= load_val_q;
+          settle_q  <= 2'(SETTLE);
+        end else if (adv[g]) begin
+          tick_q[g] <= tick_next_q[g];
+          settle_q  <= 2'(SETTLE);
+        end else if (settle_q != '0) begin
+          settle_q <= settle_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Grid search
+  // ==========================================================================
+
+  // After reset the first grid comes from the remainder of one sample's
+  // nanoseconds. A step loads the other grid with the current one moved by
+  // the step modulo the period, before the sequencer applies the step.
+  logic              step_pend_q;
+  logic [  NS_W-1:0] step_ns_q;
+  logic              step_neg_q;
+  logic              for_step_q;
+  logic [ELAP_W-1:0] snap_tb_q;
+  logic [  NS_W-1:0] shift_q;
+  logic [  NS_W-1:0] part_q;
+  logic [ DIV_W-1:0] bit_q;
+  logic [ELAP_W-1:0] move_q;
+  logic              move_sub_q;
+  logic              armed_q;
+  logic [    NS_W:0] part_sh;
+  logic [  NS_W+1:0] div_diff;
+  logic [    NS_W:0] gap_diff;
+
+  assign part_sh  = {part_q, shift_q[NS_W-1]};
+  assign div_diff = {1'b0, part_sh} - {2'b00, period};
+  assign gap_diff = {1'b0, period} - {1'b0, part_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q     <= PPS_START;
+      step_pend_q <= 1'b0;
+      step_ns_q   <= '0;
+      step_neg_q  <= 1'b0;
+      for_step_q  <= 1'b0;
+      snap_tb_q   <= '0;
+      shift_q     <= '0;
+      part_q      <= '0;
+      bit_q       <= '0;
+      move_q      <= '0;
+      move_sub_q  <= 1'b0;
+      load_val_q  <= '0;
+      armed_q     <= 1'b0;
+    end else begin
+      if (step_start) begin
+        step_pend_q <= 1'b1;
+        step_ns_q   <= step_ns;
+        step_neg_q  <= step_neg;
+      end
+
+      unique case (state_q)
+        PPS_START: begin
+          if (!restart) begin
+            shift_q    <= ns;
+            snap_tb_q  <= elap;
+            for_step_q <= 1'b0;
+            part_q     <= '0;
+            bit_q      <= DIV_W'(NS_W - 1);
+            state_q    <= PPS_DIV;
+          end
+        end
+
+        // remainder, one bit a cycle
+        PPS_DIV: begin
+          shift_q <= shift_q << 1;
+          part_q  <= div_diff[NS_W+1] ? part_sh[NS_W-1:0] : div_diff[NS_W-1:0];
+          bit_q   <= bit_q - 1'b1;
+          if (bit_q == '0) begin
+            state_q <= PPS_GAP;
+          end
+        end
+
+        // period less remainder, or the move of a step
+        PPS_GAP: begin
+          if (!for_step_q) begin
+            move_q     <= ELAP_W'(gap_diff[NS_W-1:0]);
+            move_sub_q <= 1'b0;
+          end else if (step_neg_q) begin
+            move_q     <= (part_q == '0) ? '0 : ELAP_W'(gap_diff[NS_W-1:0]);
+            move_sub_q <= 1'b1;
+          end else begin
+            move_q     <= ELAP_W'(part_q);
+            move_sub_q <= 1'b1;
+          end
+          state_q <= PPS_LOAD;
+        end
+
+        PPS_LOAD: begin
+          if (move_sub_q) begin
+            load_val_q <= tick_q[cur_q] - move_q;
+          end else begin
+            load_val_q <= snap_tb_q + move_q;
+          end
+          state_q <= PPS_ARMED;
+        end
+
+        PPS_ARMED: begin
+          armed_q <= 1'b1;
+          if (for_step_q) begin
+            state_q <= PPS_READY;
+          end else if (step_pend_q) begin
+            shift_q     <= step_ns_q;
+            for_step_q  <= 1'b1;
+            step_pend_q <= step_start;
+            part_q      <= '0;
+            bit_q       <= DIV_W'(NS_W - 1);
+            state_q     <= PPS_DIV;
+          end
+        end
+
+        // the sequencer applies the step, and its first sample switches grid
+        PPS_READY: begin
+          if (step_apply) begin
+            for_step_q <= 1'b0;
+            state_q    <= PPS_ARMED;
+          end
+        end
+
+        default: state_q <= PPS_START;
+      endcase
+    end
+  end
+
+  // the first grid is the current one, a step's grid the other
+  assign load[0] = (state_q == PPS_ARMED) && (for_step_q ? cur_q : !armed_q);
+  assign load[1] = (state_q == PPS_ARMED) && for_step_q && !cur_q;
+  assign step_ready = (state_q == PPS_READY);
+
+  // ==========================================================================
+  // Tick detection
+  // ==========================================================================
+
+  // Sample n fires when its own grid has a tick in (time base at n, time
+  // base at n + 1]. Both compares must have seen the same tick.
+  logic [       2:0] tag_q;
   logic [DREM_W-1:0] rem_q;
   logic [DREM_W-1:0] rem_prev_q;
-  logic [ELAP_W-1:0] tb_prev_q;
-  logic [ELAP_W-1:0] tb2_q;
-  logic [    HI_W:0] cmp_hi;
-
-  assign cmp_hi = {1'b0, cmp_ns_hi_q} - {1'b0, tick_q[NS_W-1:LO_W]} - (HI_W + 1)'(cmp_lo_q[LO_W]);
+  logic [FRAC_W-1:0] cmp_frac_q;
+  logic              fire;
+  logic              fire_ok;
+  logic              high_q;
+  logic              fall_det;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmp_lo_q    <= '0;
-      cmp_ns_hi_q <= '0;
-      cmp_d8_q    <= '0;
-      cmp_frac_q  <= '0;
-      cmp_wrap_q  <= '0;
-      cmp_step_q  <= '0;
-      cmp_tb_q    <= '0;
-      ge_q        <= 1'b0;
-      ge_prev_q   <= 1'b0;
-      rem_q       <= '0;
-      rem_prev_q  <= '0;
-      tb_prev_q   <= '0;
-      tb2_q       <= '0;
+      tag_q      <= '0;
+      cmp_frac_q <= '0;
+      rem_q      <= '0;
+      rem_prev_q <= '0;
     end else begin
-      // ns against the tick, low half
-      cmp_lo_q    <= {1'b0, ns[LO_W-1:0]} - {1'b0, tick_q[LO_W-1:0]};
-      cmp_ns_hi_q <= ns[NS_W-1:LO_W];
-      cmp_d8_q    <= tick_q[7:0] - ns[7:0];
-      cmp_frac_q  <= frac;
-      cmp_wrap_q  <= {cmp_wrap_q[1], wrap};
-      cmp_step_q  <= {cmp_step_q[1], stepped};
-      cmp_tb_q    <= tb[TB_FRAC_W+ELAP_W-1:TB_FRAC_W];
-
-      // high half and the rest of the interval
-      ge_q        <= !cmp_hi[HI_W];
-      ge_prev_q   <= ge_q;
-      rem_q       <= DREM_W'({cmp_d8_q, 16'h0000} - REM_W'(cmp_frac_q));
-      rem_prev_q  <= rem_q;
-      tb2_q       <= cmp_tb_q;
-      tb_prev_q   <= tb2_q;
+      tag_q      <= {tag_q[1:0], tag};
+      cmp_frac_q <= frac;
+      rem_q      <= DREM_W'({gap8[tag_q[0]], 16'h0000} - REM_W'(cmp_frac_q));
+      rem_prev_q <= rem_q;
     end
   end
 
-  // ==========================================================================
-  // Tick search
-  // ==========================================================================
-
-  // The next tick after a step is the snapshot less its remainder modulo the
-  // period, plus the period. The remainder comes from a restoring division,
-  // one bit every two cycles.
-  pps_state_e             state_q;
-  logic       [ NS_W-1:0] snap_q;
-  logic       [ NS_W-1:0] shift_q;
-  logic       [ NS_W-1:0] part_q;
-  logic       [   LO_W:0] div_lo_q;
-  logic       [DIV_W-1:0] bit_q;
-  logic       [   LO_W:0] add_lo_q;
-  logic       [ NS_W-1:0] gap_val_q;
-  logic                   fire;
-  logic                   missed;
-  logic                   restart;
-  logic       [   NS_W:0] part_sh;
-  logic       [  DHI_W:0] div_hi;
-  logic                   searching;
-  logic       [   HI_W:0] add_hi;
-
-  assign part_sh = {part_q, shift_q[NS_W-1]};
-  assign div_hi  = {1'b0, part_sh[NS_W:LO_W]} - (DHI_W + 1)'(period[NS_W-1:LO_W])
-                   - (DHI_W + 1)'(div_lo_q[LO_W]);
-  assign add_hi  = {1'b0, gap_val_q[NS_W-1:LO_W]} + {1'b0, tick_q[NS_W-1:LO_W]}
-                   + (HI_W + 1)'(add_lo_q[LO_W]);
-
-  assign searching = (state_q != PPS_START) && (state_q != PPS_ARMED)
-                     && (state_q != PPS_ADV_LO) && (state_q != PPS_ADV_HI);
-  assign restart = (state_q != PPS_START) && (stepped || (searching && wrap));
-  assign fire    = (state_q == PPS_ARMED) && (fresh_q == '0) && !ge_prev_q
-                   && (ge_q || cmp_wrap_q[2]) && !cmp_step_q[2];
-  assign missed = (state_q == PPS_ARMED) && (fresh_q == 2'd1) && ge_q && !cmp_wrap_q[2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q   <= PPS_START;
-      snap_q    <= '0;
-      div_lo_q  <= '0;
-      bit_q     <= '0;
-      add_lo_q  <= '0;
-      gap_val_q <= '0;
-      tick_q    <= NS_PER_SEC;
-      fresh_q   <= '0;
-    end else begin
-      if (fresh_q != '0) begin
-        fresh_q <= fresh_q - 1'b1;
-      end
-
-      if (restart) begin
-        state_q <= PPS_START;
-      end else begin
-        unique case (state_q)
-          PPS_START: begin
-            snap_q  <= ns;
-            bit_q   <= DIV_W'(NS_W - 1);
-            state_q <= PPS_DIV_LO;
-          end
-
-          // remainder of the snapshot
-          PPS_DIV_LO: begin
-            div_lo_q <= {1'b0, part_sh[LO_W-1:0]} - {1'b0, period[LO_W-1:0]};
-            state_q  <= PPS_DIV_HI;
-          end
-          PPS_DIV_HI: begin
-            if (bit_q == '0) begin
-              state_q <= PPS_GAP_LO;
-            end else begin
-              bit_q   <= bit_q - 1'b1;
-              state_q <= PPS_DIV_LO;
-            end
-          end
-
-          // period less remainder
-          PPS_GAP_LO: begin
-            add_lo_q <= {1'b0, period[LO_W-1:0]} - {1'b0, part_q[LO_W-1:0]};
-            state_q  <= PPS_GAP_HI;
-          end
-          PPS_GAP_HI: begin
-            gap_val_q <= {
-              period[NS_W-1:LO_W] - part_q[NS_W-1:LO_W] - HI_W'(add_lo_q[LO_W]), add_lo_q[LO_W-1:0]
-            };
-            tick_q <= snap_q;
-            state_q <= PPS_TICK_LO;
-          end
-
-          // snapshot plus that gap
-          PPS_TICK_LO: begin
-            add_lo_q <= {1'b0, gap_val_q[LO_W-1:0]} + {1'b0, tick_q[LO_W-1:0]};
-            state_q  <= PPS_TICK_HI;
-          end
-          PPS_TICK_HI: begin
-            tick_q  <= {add_hi[HI_W-1:0], add_lo_q[LO_W-1:0]};
-            fresh_q <= 2'(SETTLE);
-            state_q <= PPS_ARMED;
-          end
-
-          // A tick passed during the search is skipped.
-          PPS_ARMED: begin
-            if (cmp_wrap_q[2] && fresh_q != '0) begin
-              state_q <= PPS_START;
-            end else if (fire || missed) begin
-              gap_val_q <= period;
-              state_q   <= PPS_ADV_LO;
-            end
-          end
-
-          // next tick, or the first of the next second
-          PPS_ADV_LO: begin
-            if (tick_q == NS_PER_SEC) begin
-              add_lo_q <= {1'b0, gap_val_q[LO_W-1:0]};
-              tick_q   <= '0;
-            end else begin
-              add_lo_q <= {1'b0, gap_val_q[LO_W-1:0]} + {1'b0, tick_q[LO_W-1:0]};
-            end
-            state_q <= PPS_ADV_HI;
-          end
-          PPS_ADV_HI: begin
-            tick_q  <= {add_hi[HI_W-1:0], add_lo_q[LO_W-1:0]};
-            fresh_q <= 2'(SETTLE);
-            state_q <= PPS_ARMED;
-          end
-
-          default: state_q <= PPS_START;
-        endcase
-      end
-    end
-  end
-
-  // Division registers are written outside the restart gating. A restart
-  // always passes through PPS_START, which reloads them before use.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shift_q <= '0;
-      part_q  <= '0;
-    end else if ((state_q & PPS_START) != '0) begin
-      shift_q <= ns;
-      part_q  <= '0;
-    end else if ((state_q & PPS_DIV_HI) != '0) begin
-      shift_q <= shift_q << 1;
-      part_q  <= div_hi[DHI_W] ? part_sh[NS_W-1:0] : {div_hi[HI_W-1:0], div_lo_q[LO_W-1:0]};
-    end
-  end
+  assign fire_ok = armed_q && (!high_q || fall_det);
+  assign fire    = reach[tag_q[2]] && fire_ok;
 
   // ==========================================================================
   // Delay-line code
@@ -318,61 +375,68 @@ module mtsu_tod_pps
   // Pulse width
   // ==========================================================================
 
-  // The fall is the first sample whose time base reaches the rise sample's
-  // time base plus the width. The target takes a few cycles, and samples
-  // before it is ready are not compared, which sets the shortest pulse.
-  logic               fire_q;
-  logic [ ELAP_W-1:0] rise_tb_q;
-  logic [  EHALF_W:0] tgt_lo_q;
-  logic [ ELAP_W-1:0] tgt_q;
-  logic [        2:0] tgt_wait_q;
-  logic               high_q;
-  logic [  EHALF_W:0] el_lo_q;
-  logic [EHALF_W-1:0] el_hi_tb_q;
-  logic               el_ok_q;
-  logic               fall_q;
-  logic [  EHALF_W:0] el_hi;
+  // The fall target is the fired tick plus the width, on the time base, and
+  // is compared like a tick. The width of at least 20 ns keeps the first
+  // samples that can reach it behind the target's own latency.
+  logic [ELAP_W-1:0] fire_tick_q;
+  logic              fire_q;
+  logic [ELAP_W-1:0] tgt_q;
+  logic              tgt_ok_q;
+  logic [    LO_W:0] el_lo_q;
+  logic [    HI_W:0] el_tb_hi_q;
+  logic [    HI_W:0] el_tgt_hi_q;
+  logic [       1:0] el_ok_q;
+  logic              el_ge_q;
+  logic              el_ge_prev_q;
+  logic              el_ok_prev_q;
+  logic [    HI_W:0] el_hi;
 
-
-  assign el_hi = {1'b0, el_hi_tb_q} - {1'b0, tgt_q[ELAP_W-1:EHALF_W]} - (EHALF_W + 1)'(el_lo_q[EHALF_W]);
+  assign el_hi    = el_tb_hi_q - el_tgt_hi_q - (HI_W + 1)'(el_lo_q[LO_W]);
+  assign fall_det = high_q && el_ok_q[1] && el_ok_prev_q && el_ge_q && !el_ge_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fire_q     <= 1'b0;
-      rise_tb_q  <= '0;
-      tgt_lo_q   <= '0;
-      tgt_q      <= '0;
-      tgt_wait_q <= '0;
-      high_q     <= 1'b0;
-      el_lo_q    <= '0;
-      el_hi_tb_q <= '0;
-      el_ok_q    <= 1'b0;
-      fall_q     <= 1'b0;
+      fire_tick_q  <= '0;
+      fire_q       <= 1'b0;
+      tgt_q        <= '0;
+      tgt_ok_q     <= 1'b0;
+      el_lo_q      <= '0;
+      el_tb_hi_q   <= '0;
+      el_tgt_hi_q  <= '0;
+      el_ok_q      <= '0;
+      el_ge_q      <= 1'b0;
+      el_ge_prev_q <= 1'b0;
+      el_ok_prev_q <= 1'b0;
+      high_q       <= 1'b0;
     end else begin
-      // target, low half then high half, settled two cycles after the rise
+      // target
       fire_q <= fire;
-      tgt_lo_q <= {1'b0, rise_tb_q[EHALF_W-1:0]} + {1'b0, width[EHALF_W-1:0]};
-      tgt_q <= {
-        rise_tb_q[ELAP_W-1:EHALF_W] + EHALF_W'(width[NS_W-1:EHALF_W]) + EHALF_W'(tgt_lo_q[EHALF_W]),
-        tgt_lo_q[EHALF_W-1:0]
-      };
       if (fire) begin
-        rise_tb_q <= tb_prev_q;
-        high_q    <= 1'b1;
-      end else if (tgt_wait_q == '0 && fall_q) begin
-        high_q <= 1'b0;
+        fire_tick_q <= tick_q[tag_q[2]];
       end
       if (fire_q) begin
-        tgt_wait_q <= '1;
-      end else if (tgt_wait_q != '0) begin
-        tgt_wait_q <= tgt_wait_q - 1'b1;
+        tgt_q <= fire_tick_q + ELAP_W'(width);
+      end
+      if (fire) begin
+        tgt_ok_q <= 1'b0;
+      end else if (fire_q) begin
+        tgt_ok_q <= 1'b1;
       end
 
       // time base against the target
-      el_lo_q    <= {1'b0, cmp_tb_q[EHALF_W-1:0]} - {1'b0, tgt_q[EHALF_W-1:0]};
-      el_hi_tb_q <= cmp_tb_q[ELAP_W-1:EHALF_W];
-      el_ok_q    <= high_q && (tgt_wait_q == '0) && !fire && !fire_q;
-      fall_q     <= el_ok_q && !el_hi[EHALF_W-1] && !fire;
+      el_lo_q      <= {1'b0, elap[LO_W-1:0]} - {1'b0, tgt_q[LO_W-1:0]};
+      el_tb_hi_q   <= elap[ELAP_W-1:LO_W];
+      el_tgt_hi_q  <= tgt_q[ELAP_W-1:LO_W];
+      el_ok_q      <= {el_ok_q[0], tgt_ok_q && !fire_q};
+      el_ge_q      <= !el_hi[HI_W];
+      el_ge_prev_q <= el_ge_q;
+      el_ok_prev_q <= el_ok_q[1];
+
+      if (fire) begin
+        high_q <= 1'b1;
+      end else if (fall_det) begin
+        high_q <= 1'b0;
+      end
     end
   end
 
@@ -393,7 +457,7 @@ module mtsu_tod_pps
       pps_code_q <= '0;
     end else begin
       rise_sr_q <= {rise_sr_q[RISE_AT-1:0], fire};
-      fall_sr_q <= {fall_sr_q[RISE_AT-1:0], fall_q && high_q};
+      fall_sr_q <= {fall_sr_q[RISE_AT-1:0], fall_det};
       if (rise_sr_q[RISE_AT]) begin
         pps_q      <= 1'b1;
         pps_code_q <= code_q;
@@ -406,10 +470,10 @@ module mtsu_tod_pps
   assign pps_out  = pps_q;
   assign pps_code = pps_code_q;
 
-  // time-base bits outside the compared window, and carries that cannot occur
+  // time-base bits outside the compared window, and the carry of the gap
   logic unused_bits;
-  assign unused_bits = ^{tb[TB_W-1:TB_FRAC_W+ELAP_W], tb[TB_FRAC_W-1:0], add_hi[HI_W],
-                         div_hi[DHI_W-1:HI_W]};
+  assign unused_bits = ^{tb[TB_W-1:TB_FRAC_W+ELAP_W], tb[TB_FRAC_W-1:0], gap_diff[NS_W],
+                         div_diff[NS_W], ge, ge_prev};
 
   // ==========================================================================
   // Assertions
@@ -424,13 +488,33 @@ module mtsu_tod_pps
   a_code_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rise_sr_q[RISE_AT] |-> !code_busy_q);
 
-  a_tick_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == PPS_ARMED |-> tick_q <= NS_PER_SEC && tick_q != '0);
-
   a_period_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) period != '0);
 
+  // a fire only where the compare put the tick inside the sample's cycle
+  a_fire_in_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire |-> !ge_prev[tag_q[2]] && ge[tag_q[2]] && rem_prev_q != '0);
+
+  // one rise per tick, because the fired grid moves on at once
+  a_fire_advances :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> adv[tag_q[2]]);
+
+  a_one_rise_per_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |=> !fire [* SETTLE]);
+
+  // a step's grid is loaded before its first sample arrives
+  a_step_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) step_apply |-> state_q == PPS_READY);
+
+  a_stepped_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) stepped |-> state_q != PPS_READY);
+
+  a_step_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) step_start |-> !step_pend_q && !for_step_q);
+
+  a_load_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(load));
 `endif
 
 endmodule

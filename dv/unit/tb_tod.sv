@@ -15,6 +15,13 @@ module tb;
   localparam int WATCHDOG = 700_000;
   localparam int SKIP_AFTER = 200;
 
+  // core edges from the one that samples a nonzero step request to the one
+  // after which the stepped time appears
+  localparam int STEP_LATENCY = 58;
+
+  // cycles from the landing of a step to the edge before its first tick
+  localparam int LEADS[4] = '{1, 50, 150, 250};
+
   // the unstepped counter starts 60 us before its own rollover
   localparam logic [NS_W-1:0] NS_START = 30'd999_940_000;
 
@@ -69,11 +76,14 @@ module tb;
 
   tod_t                  prev;
   logic                  prev_pps;
+  logic            [7:0] prev_code;
   bit                    prev_ok;
-  bit                    pend_rise;
-  logic            [7:0] pend_code;
-  bit                    high;
-  longint                rise_tb;
+  bit                    ref_high;
+  longint                ref_fall_tb;
+  longint                last_rise_cycle;
+  longint                last_rise_tick;
+  longint unsigned       reset_cycle;
+  int                    n_fall;
 
   // the applied rate leads the published time base by RATE_LEAD cycles
   localparam int RATE_LEAD = 28;
@@ -93,6 +103,54 @@ module tb;
     n_fail++;
   endtask
 
+  // Edge n is prev and edge n + 1 is now. The time of day reaches prev
+  // plus the time-base advance by the rate alone, so a tick in between
+  // gives a rise at prev unless the pulse is still high.
+  task automatic check_pps(input tod_t p, input tod_t now, input logic seen, input logic [7:0] code_seen);
+    longint p_ns;
+    longint reach;
+    longint tick;
+    longint rem;
+    int     code;
+    bit     fall;
+    bit     rise;
+    bit     expect_high;
+
+    p_ns  = longint'(p.ns);
+    reach = p_ns + tb_ns(now) - tb_ns(p);
+    tick  = (p_ns / longint'(tod_cfg.period) + 1) * longint'(tod_cfg.period);
+    fall  = ref_high && tb_ns(p) < ref_fall_tb && ref_fall_tb <= tb_ns(now);
+    rise  = (tick <= reach) && (!ref_high || fall);
+
+    // the window after the reset release
+    if (cycle - reset_cycle <= longint'(SKIP_AFTER) && rise && !seen) begin
+      n_missing++;
+      return;
+    end
+
+    expect_high = rise || (ref_high && !fall);
+    if (rise) begin
+      rem  = (tick - p_ns) * 65536 - longint'(p.frac);
+      code = (tod_cfg.delay_step == 0) ? 255 : int'(rem / longint'(tod_cfg.delay_step));
+      if (code > 255) code = 255;
+      if (!seen) begin
+        fail($sformatf("no PPS rise for tick %0d.%09d", p.sec, tick));
+      end else if (code_seen != 8'(code)) begin
+        fail($sformatf("PPS code %0d, expected %0d", code_seen, code));
+      end
+      ref_fall_tb     = tb_ns(p) + (tick - p_ns) + longint'(tod_cfg.pps_width);
+      last_rise_cycle = cycle;
+      last_rise_tick  = tick;
+      n_pps++;
+    end else if (fall) begin
+      n_fall++;
+    end
+    if (!rise && seen != expect_high) begin
+      fail(seen ? "PPS high without a tick or past its width" : "PPS low inside its width");
+    end
+    ref_high = expect_high;
+  endtask
+
   always @(negedge clk) begin
     cycle++;
     if (cycle > longint'(WATCHDOG)) begin
@@ -104,9 +162,9 @@ module tb;
     rate_hist[0] = rate;
     rate_seen    = rst_n ? rate_seen + 1 : 0;
     if (!rst_n) begin
-      prev_ok   = 1'b0;
-      high      = 1'b0;
-      pend_rise = 1'b0;
+      prev_ok     = 1'b0;
+      ref_high    = 1'b0;
+      reset_cycle = cycle;
       if (pps_out || tod != '0) fail("outputs not cleared in reset");
     end else if (tod.tb == '0) begin
       prev_ok = 1'b0;
@@ -151,54 +209,55 @@ module tb;
         fail("time did not advance");
       end
 
-      // PPS rise expected at prev when a tick falls in (prev, tod]
+      // PPS at prev from the ticks in (prev, prev + rate] and the width
+      // counted on the time base from the tick
       if (prev_ok) begin
-        longint p_ns;
-        longint c_ns;
-        longint tick;
-        longint rem;
-        int     code;
-        p_ns = longint'(prev.ns);
-        c_ns = longint'(tod.ns) + ((tod.sec != prev.sec) ? NS_SEC : 0);
-        tick = (p_ns / longint'(tod_cfg.period) + 1) * longint'(tod_cfg.period);
-        if (tod.epoch == prev.epoch && tick <= c_ns) begin
-          rem  = (tick - p_ns) * 65536 - longint'(prev.frac);
-          code = (tod_cfg.delay_step == 0) ? 255 : int'(rem / longint'(tod_cfg.delay_step));
-          if (code > 255) code = 255;
-          if (!pend_rise) begin
-            if (cycle - last_step_cycle > longint'(SKIP_AFTER)) begin
-              fail($sformatf("no PPS rise for tick %0d", tick));
-            end else begin
-              n_missing++;
-            end
-          end else if (pend_code != 8'(code)) begin
-            fail($sformatf("PPS code %0d, expected %0d", pend_code, code));
-          end
-          n_pps++;
-        end else if (pend_rise) begin
-          fail("PPS rise without a tick");
-        end
-      end
-      pend_rise = 1'b0;
-
-      // pulse width, counted in whole nanoseconds of the time base
-      if (pps_out && !prev_pps) begin
-        pend_rise = 1'b1;
-        pend_code = pps_code;
-        high      = 1'b1;
-        rise_tb   = tb_ns(tod);
-      end else if (high) begin
-        bit due;
-        due = (tb_ns(tod) - rise_tb) >= longint'(tod_cfg.pps_width);
-        if (due && pps_out) fail("PPS high past its width");
-        if (!due && !pps_out) fail("PPS fell early");
-        if (!pps_out) high = 1'b0;
+        check_pps(prev, tod, prev_pps, prev_code);
       end
 
       prev    = tod;
       prev_ok = 1'b1;
     end
-    prev_pps = pps_out;
+    prev_pps  = pps_out;
+    prev_code = pps_code;
+  end
+
+  // ==========================================================================
+  // Step latency and rises, counted in core edges
+  // ==========================================================================
+
+  longint          edge_count;
+  longint          issue_edge;
+  longint          land_edge;
+  longint          rise_edge;
+  logic   [15:0]   epoch_seen;
+  logic            pps_seen;
+  bit              issue_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_seen <= '0;
+      pps_seen   <= 1'b0;
+    end else begin
+      if (tod.epoch != epoch_seen) begin
+        land_edge = edge_count - 1;
+        if (issue_open && land_edge - issue_edge != STEP_LATENCY) begin
+          fail($sformatf("step landed %0d edges after its request, expected %0d", land_edge - issue_edge,
+                         STEP_LATENCY));
+        end
+        issue_open = 1'b0;
+      end
+      if (pps_out && !pps_seen) begin
+        rise_edge = edge_count - 1;
+      end
+      epoch_seen <= tod.epoch;
+      pps_seen   <= pps_out;
+    end
+    if (step_valid) begin
+      issue_edge = edge_count;
+      issue_open = 1'b1;
+    end
+    edge_count++;
   end
 
   // ==========================================================================
@@ -220,6 +279,55 @@ module tb;
     @(negedge clk);
     step_valid = 1'b0;
     zstep_req  = 1'b0;
+  endtask
+
+  // A step timed from the current time so that the stepped time lands lead
+  // cycles before the tick at_tick (ns since second zero), at the nominal
+  // rate. The tick then falls in the middle of a cycle.
+  task automatic aimed_step(input string name, input longint at_tick, input int lead);
+    longint r16;
+    longint now16;
+    longint land16;
+    longint target16;
+    longint delta;
+    longint issue;
+    bit     neg;
+
+    r16 = longint'(tod_cfg.nominal >> (RATE_FRAC_W - 16));
+    @(negedge clk);
+    now16    = tod_ns(tod) * 65536 + longint'(tod.frac);
+    land16   = now16 + longint'(STEP_LATENCY + 1) * r16;
+    target16 = at_tick * 65536 - longint'(lead) * r16 + r16 / 2;
+    delta    = (target16 - land16 + 32768) >>> 16;
+    neg      = (delta < 0);
+    if (neg) delta = -delta;
+    step_valid = 1'b1;
+    step.neg   = neg;
+    step.sec   = SEC_W'(delta / NS_SEC);
+    step.ns    = NS_W'(delta % NS_SEC);
+    step_queue.push_back(neg ? -delta : delta);
+    @(negedge clk);
+    step_valid = 1'b0;
+    issue = issue_edge;
+    cycles(STEP_LATENCY + lead + 20);
+    if (rise_edge - issue - STEP_LATENCY != longint'(lead - 1)) begin
+      fail($sformatf("%s: rise %0d edges after the landing, expected %0d", name,
+                     rise_edge - issue - STEP_LATENCY, lead - 1));
+    end else begin
+      $display("%s: %s%0d ns, rise on edge %0d of the new time", name, neg ? "-" : "+", delta, lead - 1);
+    end
+    cycles(1500);
+  endtask
+
+  // a step with its stepped time given in whole nanoseconds
+  task automatic step_to(input longint target);
+    longint delta;
+    bit     neg;
+    @(negedge clk);
+    delta = target - tod_ns(tod) - longint'(STEP_LATENCY + 1) * 2;
+    neg   = (delta < 0);
+    if (neg) delta = -delta;
+    do_step(neg, delta / NS_SEC, delta % NS_SEC, 1'b0);
   endtask
 
   task automatic do_zero();
@@ -259,8 +367,9 @@ module tb;
     last_step_cycle   = 0;
     rst_n             = 1'b0;
     prev_pps          = 1'b0;
-    high              = 1'b0;
-    pend_rise         = 1'b0;
+    prev_code         = '0;
+    ref_high          = 1'b0;
+    n_fall            = 0;
     cycles(5);
     @(negedge clk);
     rst_n = 1'b1;
@@ -311,6 +420,38 @@ module tb;
     end
     tod_cfg.rate = tod_cfg.nominal;
     cycles(140_000);
+
+    // steps landing just before a tick of the new time
+    step_to(longint'(tod.sec) * NS_SEC + 64'd500_000_000);
+    cycles(2000);
+    foreach (LEADS[i]) begin
+      longint base;
+      base = tod_ns(tod) / longint'(tod_cfg.period) * longint'(tod_cfg.period);
+      aimed_step($sformatf("forward, lead %0d", LEADS[i]), base + 3 * longint'(tod_cfg.period), LEADS[i]);
+    end
+    foreach (LEADS[i]) begin
+      longint base;
+      base = tod_ns(tod) / longint'(tod_cfg.period) * longint'(tod_cfg.period);
+      aimed_step($sformatf("back over a tick, lead %0d", LEADS[i]), base, LEADS[i]);
+    end
+    foreach (LEADS[i]) begin
+      aimed_step($sformatf("forward with carry, lead %0d", LEADS[i]),
+                 (longint'(tod.sec) + 1) * NS_SEC + longint'(tod_cfg.period), LEADS[i]);
+      aimed_step($sformatf("back with borrow, lead %0d", LEADS[i]),
+                 longint'(tod.sec) * NS_SEC - longint'(tod_cfg.period), LEADS[i]);
+    end
+    aimed_step("forward to the second", (longint'(tod.sec) + 1) * NS_SEC, 50);
+    aimed_step("back to the second", longint'(tod.sec) * NS_SEC, 150);
+
+    // over ticks, onto a tick, and back over a tick inside the pulse
+    step_to(tod_ns(tod) + 5 * longint'(tod_cfg.period) / 2);
+    cycles(2000);
+    step_to((tod_ns(tod) / longint'(tod_cfg.period) + 2) * longint'(tod_cfg.period));
+    cycles(2000);
+    while (!pps_out) cycles(1);
+    cycles(20);
+    do_step(1'b1, 0, 64'd200 + 64'd2 * (STEP_LATENCY + 1), 1'b0);
+    cycles(STEP_LATENCY + 1200);
 
     // core reset in mid-run
     @(posedge clk);
