@@ -97,7 +97,7 @@ module mtsu_regs_global
   localparam int SEC_LO_W = 32;
   localparam int SEC_HI_W = SEC_W - SEC_LO_W;
   localparam int TB_LO_W = 32;
-  localparam int STEP_HOLDOFF = 32;
+  localparam int STEP_HOLDOFF = 64;
   localparam int HOLDOFF_W = $clog2(STEP_HOLDOFF + 1);
   localparam int BIT_ISSUE = 0;
   localparam int BIT_NEG = 1;

@@ -15,6 +15,10 @@ module tb;
   localparam int WATCHDOG = 200000;
   localparam int COUNTERS = 34;
   localparam int REF_COUNTERS = 13;
+
+  // cycles of STEP_CTRL.BUSY from the step pulse
+  localparam int STEP_BUSY = 64;
+
   localparam int SERVO_STEP_COUNTER = 10;
   localparam int RANDOM_OPS = 3000;
 
@@ -1243,11 +1247,11 @@ module tb;
     if (v !== 32'h8000_0002) fail($sformatf("STEP_CTRL while busy 0x%08x", v));
 
     // last busy cycle refuses, first free cycle accepts
-    access_at(pulse + 29, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    access_at(pulse + STEP_BUSY - 3, 1'b1, 'h009c, 32'h1, -1, 0, h);
     drain();
     if (last_bresp !== SLVERR) fail("request in the last busy cycle not refused");
     if (step_seen != seen + 1) fail("refused request pulsed");
-    repeat (36) @(posedge clk);
+    repeat (STEP_BUSY + 4) @(posedge clk);
     write_reg('h0090, 32'd5);
     if (step.ns !== 30'd123456789) fail("issued step changed by a register write");
     access_at(-1, 1'b1, 'h009c, 32'h1, -1, 0, h);
@@ -1256,7 +1260,7 @@ module tb;
     if (last_bresp !== OKAY || step_seen != seen + 2) fail("second step missing");
     if (step !== step_t'{neg: 1'b0, sec: 48'h0123_89ab_cdef, ns: 30'd5})
       fail("second step value");
-    access_at(pulse + 30, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    access_at(pulse + STEP_BUSY - 2, 1'b1, 'h009c, 32'h1, -1, 0, h);
     drain();
     if (last_bresp !== OKAY || step_seen != seen + 3) fail("request after busy refused");
     read_reg('h009c, v);
@@ -1595,10 +1599,10 @@ module tb;
     drain();
     if (last_bresp !== SLVERR) fail("ISSUE during a servo step's BUSY not refused");
     if (step_seen != steps + 1) fail("refused ISSUE pulsed");
-    access_at(pulse + 30, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    access_at(pulse + STEP_BUSY - 2, 1'b1, 'h009c, 32'h1, -1, 0, h);
     drain();
     if (last_bresp !== OKAY) fail("ISSUE after a servo step's BUSY refused");
-    if (last_sw_step_cyc != pulse + 33 || sw_step_seen != sws + 1) begin
+    if (last_sw_step_cyc != pulse + STEP_BUSY + 1 || sw_step_seen != sws + 1) begin
       fail($sformatf(
            "software step pulse in cycle %0d after servo pulse %0d", last_sw_step_cyc, pulse));
     end
@@ -1610,15 +1614,15 @@ module tb;
     servo_value = '{neg: 1'b0, sec: 48'd0, ns: 30'd123};
     repeat (2) @(posedge clk);
     servo_request(servo_value, r);
-    while (cyc < pulse + 36) @(posedge clk);
+    while (cyc < pulse + STEP_BUSY + 4) @(posedge clk);
     if (ack_seen != acks + 1) fail("waiting servo step not issued");
-    if (last_ack_cyc != pulse + 33) begin
+    if (last_ack_cyc != pulse + STEP_BUSY + 1) begin
       fail($sformatf("waiting servo step pulse in cycle %0d, BUSY from %0d", last_ack_cyc, pulse));
     end
     if (step !== servo_value) fail("waiting servo step value");
     pulse = last_ack_cyc;
     sws   = sw_step_seen;
-    access_at(pulse + 29, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    access_at(pulse + STEP_BUSY - 3, 1'b1, 'h009c, 32'h1, -1, 0, h);
     drain();
     if (last_bresp !== SLVERR) fail("ISSUE in the last BUSY cycle of a servo step not refused");
     if (sw_step_seen != sws) fail("refused ISSUE pulsed");
@@ -1639,10 +1643,10 @@ module tb;
 
     // servo step waiting in BUSY, software step in the first free cycle
     servo_request('{neg: 1'b1, sec: 48'd0, ns: 30'd77}, r);
-    access_at(pulse + 30, 1'b1, 'h009c, 32'h1, -1, 0, h);
+    access_at(pulse + STEP_BUSY - 2, 1'b1, 'h009c, 32'h1, -1, 0, h);
     drain();
     if (last_bresp !== OKAY) fail("ISSUE in the first free cycle refused");
-    if (sw_step_seen != sws + 2 || last_sw_step_cyc != pulse + 33) begin
+    if (sw_step_seen != sws + 2 || last_sw_step_cyc != pulse + STEP_BUSY + 1) begin
       fail("software step at the end of BUSY not issued");
     end
     expect_no_servo_step(acks, "software step at the end of BUSY");
