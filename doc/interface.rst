@@ -272,8 +272,10 @@ the time of day reaches the ticks after its new value again, each with a
 pulse of its own. Every tick that the time of day reaches after a step
 gives exactly one pulse at its instant with its code, however soon after
 the step it falls. A tick reached while ``pps_out`` is still high from the
-previous tick gives no pulse. A tick that falls within 200 core cycles after
-the release of the core reset may be skipped.
+previous tick gives no pulse. A pulse that ends on the edge on which the
+next tick's pulse rises is not still high, so ``pps_out`` stays high and the
+next pulse starts on that edge. A tick that falls within 200 core cycles
+after the release of the core reset may be skipped.
 
 7.5 Stamps
 ----------
