@@ -243,6 +243,15 @@ only advances the epoch. Requests in one cycle share one step. The offset
 ToD(n) - E(n) is therefore constant within an epoch, and equals the sum of
 all steps since reset.
 
+A step requested through STEP_CTRL.ISSUE or by the servo, of any size and
+either sign, applies at a fixed latency. If the ISSUE write takes effect at
+core edge w (section 5.1), or the servo step is issued in the cycle that
+edge w ends (section 5.6), ToD(w + 58) is the last value of the old epoch
+and ToD(w + 59) the first value of the new one. This holds when no other
+step is in progress and edge w comes at least 64 cycles after the release of
+the core reset. A step of size zero caused by a latency or asymmetry write
+has a shorter latency, which is not specified.
+
 7.3 Snapshot
 ------------
 
@@ -550,7 +559,7 @@ until then the time-of-day counter's own clamp bounds the applied rate.
 
 A servo step is a step of the time of day like a software step (section
 7.2). It waits while STEP_CTRL.BUSY is set, and once issued it sets BUSY for
-the same 32 cycles, so a software ISSUE in that time is refused with SLVERR.
+the same 64 cycles, so a software ISSUE in that time is refused with SLVERR.
 A software step that takes effect while a servo step waits cancels the servo
 step, and every software step restarts the servo as described above (no
 prediction, no step run, next sample used), with F and P kept. A software

@@ -230,15 +230,18 @@ STEP_CTRL with ISSUE set copies the three registers and NEG (from the same
 write) into the step request and raises ``step_valid`` for exactly one
 cycle, the cycle after the write takes effect. NEG set subtracts the amount
 from the time of day. The step registers may be rewritten at once, because
-the request holds its own copy. STEP_CTRL.BUSY is set for 32 cycles from
-the cycle of the pulse, which covers the time the time-of-day counter
-takes to apply a step, and a write of ISSUE while it is set is refused with
-SLVERR and changes nothing. ISSUE reads as zero.
+the request holds its own copy. STEP_CTRL.BUSY is set for 64 cycles from
+the cycle of the pulse, and a write of ISSUE while it is set is refused with
+SLVERR and changes nothing. ISSUE reads as zero. The stepped time first
+appears 59 core edges after the edge at which the ISSUE write takes effect
+(section 7.2), so a read whose address is accepted once BUSY has cleared
+sees it. The time-of-day counter holds each step until the PPS output has
+the ticks of the new time (section 7.4), which sets this latency.
 
 The servo requests its steps from the same step logic (section 8.7). A
 waiting servo step is issued in the first cycle in which BUSY is clear and
 no software step takes effect. Its ``step_valid`` pulse follows in the next
-cycle, and it sets BUSY for the same 32 cycles as a software step, so a
+cycle, and it sets BUSY for the same 64 cycles as a software step, so a
 software ISSUE in that time is refused with SLVERR. A software step that
 takes effect in the cycle in which a servo step would be issued is issued
 instead, and the servo step is cancelled. SERVO_STEP_CNT and the SERVO_STEP
