@@ -233,6 +233,7 @@ module tb;
   logic   [15:0]   epoch_seen;
   logic            pps_seen;
   bit              issue_open;
+  bit              zero_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -245,7 +246,11 @@ module tb;
           fail($sformatf("step landed %0d edges after its request, expected %0d", land_edge - issue_edge,
                          STEP_LATENCY));
         end
+        if (zero_open) begin
+          $display("zero-size step alone landed %0d edges after its request", land_edge - issue_edge);
+        end
         issue_open = 1'b0;
+        zero_open  = 1'b0;
       end
       if (pps_out && !pps_seen) begin
         rise_edge = edge_count - 1;
@@ -256,6 +261,9 @@ module tb;
     if (step_valid) begin
       issue_edge = edge_count;
       issue_open = 1'b1;
+    end else if (zstep_req && !issue_open) begin
+      issue_edge = edge_count;
+      zero_open  = 1'b1;
     end
     edge_count++;
   end
