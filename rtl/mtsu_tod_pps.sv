@@ -50,13 +50,14 @@ module mtsu_tod_pps
   // cycles before a compare sees a rewritten tick
   localparam int SETTLE = 2;
 
-  typedef enum logic [5:0] {
-    PPS_START = 6'b000001,
-    PPS_DIV   = 6'b000010,
-    PPS_GAP   = 6'b000100,
-    PPS_LOAD  = 6'b001000,
-    PPS_ARMED = 6'b010000,
-    PPS_READY = 6'b100000
+  typedef enum logic [6:0] {
+    PPS_START = 7'b0000001,
+    PPS_MOVE  = 7'b0000010,
+    PPS_DIV   = 7'b0000100,
+    PPS_GAP   = 7'b0001000,
+    PPS_LOAD  = 7'b0010000,
+    PPS_ARMED = 7'b0100000,
+    PPS_READY = 7'b1000000
   } pps_state_e;
 
   // ==========================================================================
@@ -166,25 +167,40 @@ module mtsu_tod_pps
   // Grid search
   // ==========================================================================
 
-  // After reset the first grid comes from the remainder of one sample's
-  // nanoseconds. A step loads the other grid with the current one moved by
-  // the step modulo the period, before the sequencer applies the step.
+  // A grid is found from one sample: the next tick lies the period less the
+  // remainder of its nanoseconds past its time base. For a step the sample's
+  // nanoseconds are first moved by the step modulo 10^9, and the other grid
+  // is loaded before the sequencer applies the step.
   logic              step_pend_q;
   logic [  NS_W-1:0] step_ns_q;
   logic              step_neg_q;
   logic              for_step_q;
   logic [ELAP_W-1:0] snap_tb_q;
+  logic [    NS_W:0] moved_q;
+  logic              moved_neg_q;
   logic [  NS_W-1:0] shift_q;
   logic [  NS_W-1:0] part_q;
   logic [ DIV_W-1:0] bit_q;
-  logic [ELAP_W-1:0] move_q;
-  logic              move_sub_q;
+  logic [ELAP_W-1:0] gap_q;
   logic              armed_q;
+  logic              take_step;
+  logic [  NS_W-1:0] take_ns;
+  logic              take_neg;
+  logic [    NS_W:0] wrapped;
+  logic              use_wrapped;
   logic [    NS_W:0] part_sh;
   logic [  NS_W+1:0] div_diff;
   logic [    NS_W:0] gap_diff;
 
-  assign part_sh  = {part_q, shift_q[NS_W-1]};
+  // a request that waited through the first search uses its held copy
+  assign take_step = (state_q == PPS_ARMED) && !for_step_q && (step_start || step_pend_q);
+  assign take_ns = step_pend_q ? step_ns_q : step_ns;
+  assign take_neg = step_pend_q ? step_neg_q : step_neg;
+
+  assign wrapped = moved_neg_q ? moved_q + (NS_W + 1)'(NS_PER_SEC)
+                               : moved_q - (NS_W + 1)'(NS_PER_SEC);
+  assign use_wrapped = moved_neg_q ? moved_q[NS_W] : !wrapped[NS_W];
+  assign part_sh = {part_q, shift_q[NS_W-1]};
   assign div_diff = {1'b0, part_sh} - {2'b00, period};
   assign gap_diff = {1'b0, period} - {1'b0, part_q};
 
@@ -196,15 +212,18 @@ module mtsu_tod_pps
       step_neg_q  <= 1'b0;
       for_step_q  <= 1'b0;
       snap_tb_q   <= '0;
+      moved_q     <= '0;
+      moved_neg_q <= 1'b0;
       shift_q     <= '0;
       part_q      <= '0;
       bit_q       <= '0;
-      move_q      <= '0;
-      move_sub_q  <= 1'b0;
+      gap_q       <= '0;
       load_val_q  <= '0;
       armed_q     <= 1'b0;
     end else begin
-      if (step_start) begin
+      if (take_step) begin
+        step_pend_q <= 1'b0;
+      end else if (step_start) begin
         step_pend_q <= 1'b1;
         step_ns_q   <= step_ns;
         step_neg_q  <= step_neg;
@@ -222,6 +241,14 @@ module mtsu_tod_pps
           end
         end
 
+        // sample moved by the step, wrapped into the second
+        PPS_MOVE: begin
+          shift_q <= use_wrapped ? wrapped[NS_W-1:0] : moved_q[NS_W-1:0];
+          part_q  <= '0;
+          bit_q   <= DIV_W'(NS_W - 1);
+          state_q <= PPS_DIV;
+        end
+
         // remainder, one bit a cycle
         PPS_DIV: begin
           shift_q <= shift_q << 1;
@@ -232,41 +259,26 @@ module mtsu_tod_pps
           end
         end
 
-        // period less remainder, or the move of a step
         PPS_GAP: begin
-          if (!for_step_q) begin
-            move_q     <= ELAP_W'(gap_diff[NS_W-1:0]);
-            move_sub_q <= 1'b0;
-          end else if (step_neg_q) begin
-            move_q     <= (part_q == '0) ? '0 : ELAP_W'(gap_diff[NS_W-1:0]);
-            move_sub_q <= 1'b1;
-          end else begin
-            move_q     <= ELAP_W'(part_q);
-            move_sub_q <= 1'b1;
-          end
+          gap_q   <= ELAP_W'(gap_diff[NS_W-1:0]);
           state_q <= PPS_LOAD;
         end
 
         PPS_LOAD: begin
-          if (move_sub_q) begin
-            load_val_q <= tick_q[cur_q] - move_q;
-          end else begin
-            load_val_q <= snap_tb_q + move_q;
-          end
-          state_q <= PPS_ARMED;
+          load_val_q <= snap_tb_q + gap_q;
+          state_q    <= PPS_ARMED;
         end
 
         PPS_ARMED: begin
           armed_q <= 1'b1;
           if (for_step_q) begin
             state_q <= PPS_READY;
-          end else if (step_pend_q) begin
-            shift_q     <= step_ns_q;
+          end else if (take_step) begin
+            snap_tb_q   <= elap;
+            moved_q     <= take_neg ? {1'b0, ns} - {1'b0, take_ns} : {1'b0, ns} + {1'b0, take_ns};
+            moved_neg_q <= take_neg;
             for_step_q  <= 1'b1;
-            step_pend_q <= step_start;
-            part_q      <= '0;
-            bit_q       <= DIV_W'(NS_W - 1);
-            state_q     <= PPS_DIV;
+            state_q     <= PPS_MOVE;
           end
         end
 
@@ -472,8 +484,9 @@ module mtsu_tod_pps
 
   // time-base bits outside the compared window, and the carry of the gap
   logic unused_bits;
-  assign unused_bits = ^{tb[TB_W-1:TB_FRAC_W+ELAP_W], tb[TB_FRAC_W-1:0], gap_diff[NS_W],
-                         div_diff[NS_W], ge, ge_prev};
+  assign unused_bits = ^{
+    tb[TB_W-1:TB_FRAC_W+ELAP_W], tb[TB_FRAC_W-1:0], gap_diff[NS_W], div_diff[NS_W], ge, ge_prev
+  };
 
   // ==========================================================================
   // Assertions
@@ -512,6 +525,11 @@ module mtsu_tod_pps
 
   a_step_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) step_start |-> !step_pend_q && !for_step_q);
+
+  // the moved sample lies within one second either side of zero
+  a_moved_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == PPS_MOVE |-> (use_wrapped ? wrapped[NS_W-1:0] : moved_q[NS_W-1:0]) < NS_PER_SEC);
 
   a_load_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(load));

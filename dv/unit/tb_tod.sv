@@ -461,6 +461,18 @@ module tb;
     do_step(1'b1, 0, 64'd200 + 64'd2 * (STEP_LATENCY + 1), 1'b0);
     cycles(STEP_LATENCY + 1200);
 
+    // A period change takes effect at a step. Each change is made just
+    // after a pulse, so no tick of either period falls before the step.
+    while (!pps_out) cycles(1);
+    while (pps_out) cycles(1);
+    tod_cfg.period = 30'd10_000;
+    aimed_step("shorter period, lead 50", (tod_ns(tod) / 10_000 + 3) * 10_000, 50);
+    cycles(20_000);
+    while (!pps_out) cycles(1);
+    while (pps_out) cycles(1);
+    tod_cfg.period = 30'd100_000;
+    aimed_step("period restored, lead 150", (tod_ns(tod) / 100_000 + 2) * 100_000, 150);
+
     // core reset in mid-run
     @(posedge clk);
     #0.2 rst_n = 1'b0;
