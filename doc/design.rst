@@ -1468,16 +1468,14 @@ with a carry at 10^9. A negative step adds 10^9 − ns and the complement of
 the seconds, so both signs share one path. The new offset and the epoch
 increment apply together between two samples, so every published value
 belongs wholly to one epoch, and ``tod.epoch`` advances by exactly one per
-applied step. With the sequencer idle, the new epoch is published 31 cycles
-after the cycle in which ``step_valid`` is high (33 for a negative step, 25
-for a ``zstep_req`` alone).
+applied step. The step sequencer holds a step until the PPS logic has the
+ticks of the new time, and the latencies are given under PPS output below.
 
 A ``zstep_req`` applies the unchanged offset and advances the epoch only. A
 ``zstep_req`` that arrives while a step is pending or being computed is
 merged into that step. Requests in one cycle share one step. A second
-``step_valid`` must not arrive while an earlier one is still pending and the
-sequencer is busy, which the step sequencer leaves at most 19 cycles after a
-request.
+``step_valid`` must not arrive before the new epoch of the first is
+published.
 
 Published bus
 ~~~~~~~~~~~~~
@@ -1499,22 +1497,60 @@ PPS output
 
 Ticks fall at nanosecond values that are multiples of ``tod_cfg.period``,
 which must divide 10^9. ``pps_out`` rises at the edge n for which
-ToD(n) < tick ≤ ToD(n + 1), where both values are taken in the second of
-ToD(n) and the tick at 10^9 is the start of the next second. It is high in
-the cycle in which ToD(n) is published. In that cycle ``pps_code`` is
+ToD(n) < tick ≤ ToD(n) + R(n), R(n) being the applied rate. Because the
+fraction is shared, this is E(n) < t ≤ E(n + 1) for the tick's time-base
+value t = E(n) + tick − ToD(n), and ``mtsu_tod_pps`` compares the time base
+only. It is high in the cycle in which ToD(n) is published. In that cycle
+``pps_code`` is
 
    min(255, floor(((tick − ns(n)) · 2^16 − frac(n)) / ``delay_step``))
 
 with ns(n) and frac(n) the published nanoseconds and 16-bit fraction, and it
-holds until the next rise. ``pps_out`` falls at the first edge m for which the
-integer nanoseconds of ``tod.tb`` (modulo 2^32) have advanced by at least
-``tod_cfg.pps_width`` since edge n. The width must be at least 20 ns.
+holds until the next rise. ``pps_out`` falls at the edge m for which
+E(m) < t + ``tod_cfg.pps_width`` ≤ E(m + 1), so a step during the pulse does
+not change its width. A tick that comes while the pulse is high gives no
+rise. The width must be at least 20 ns, which keeps the fall target ready
+before the first sample that can reach it.
 
-The next tick is found by a restoring division of the current nanoseconds by
-the period, one bit every two cycles, after reset and after each nonzero
-step. A tick that falls within 200 cycles after reset or after the first
-sample of a stepped epoch may be skipped. The delay-line code comes from a
-shift-and-subtract division over nine cycles, which the 16-cycle lead covers.
+Ticks are held as the 32 low integer bits of E (modulo 2^32). Within an epoch
+the ticks are t, t + P, t + 2P and so on, so a grid register holds the next
+one and moves on by the period whenever the time base reaches it. Two grids
+are kept. Every sample of the early time is tagged with the grid of its
+offset and fires only on that grid, so the edge before a step still sees
+the ticks of the old time, and the first stepped sample sees the new ones.
+The grid compare takes two stages (low and high halves). A rewritten grid
+is not used for two cycles, and a rise needs both samples of a pair to have
+seen the same tick value.
+
+A grid is found from one sample of the early time. Its next tick lies the
+period less the remainder of the sample's nanoseconds (modulo the period)
+past the sample's time base, and the remainder comes from a restoring
+division, one bit per cycle over 30 cycles. After reset this gives the first
+grid from the first valid sample, about 50 cycles after the release. For a
+step the sample is taken in the cycle of ``step_valid``, its nanoseconds are
+moved by the step's nanoseconds modulo 10^9 (the seconds do not matter,
+because the period divides 10^9), and the result loads the other grid. The
+loaded grid catches up on its own by at most one period before the first
+stepped sample arrives. The step sequencer waits in ``STP_WAIT`` until the
+grid is loaded, so every step requested on ``step_valid`` applies at the same
+latency. After a change of ``tod_cfg.period`` the grids advance by the new
+period from their next tick, and the next step finds a grid of the new
+period.
+
+The following table lists the latencies of a step in core edges, counted
+from the edge that samples ``step_valid`` (or ``zstep_req``) to the edge
+after which the new epoch is published.
+
+=============================== ======
+Request                         Edges
+=============================== ======
+``step_valid``, either sign     58
+``zstep_req`` alone             24
+=============================== ======
+
+The register block holds STEP_CTRL.BUSY for 64 cycles, which covers the
+latency. The delay-line code comes from a shift-and-subtract division over
+nine cycles, which the 16-cycle lead covers.
 
 Verification
 ~~~~~~~~~~~~
@@ -1525,8 +1561,15 @@ within an epoch, every PPS rise against a tick and its code, and every pulse
 width. It also checks every time-base increment against ``rate`` 28 cycles
 earlier. It runs the rate clamp at both limits, the unstepped and the stepped
 rollover, positive and negative steps with carry and borrow, zero steps alone
-and merged, random steps, and a core reset in mid-run. Both simulators pass
-it on several seeds.
+and merged, random steps, and a core reset in mid-run. The PPS reference is
+computed in the testbench from each pair of published values: a tick in
+(ToD(n), ToD(n) + E(n + 1) − E(n)] expects a rise at n unless the pulse is
+high, and the fall is expected at the edge before the tick's time base plus
+the width. Steps of both signs, with and without a carry into the seconds,
+are aimed to land 1, 50, 150 and 250 cycles before a tick of the new time,
+and further steps jump over ticks, land on a tick and go back over a tick
+during a pulse. Two period changes are each followed by an aimed step.
+Every step request is checked to land 58 edges later.
 
 4.9 Registers, counters and interrupts
 --------------------------------------
