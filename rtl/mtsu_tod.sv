@@ -516,7 +516,7 @@ module mtsu_tod
   logic [    NRM_STAGES:1]             nrm_first_q;
   logic [    NRM_STAGES:1][  TB_W-1:0] nrm_tb_q;
   logic [    NRM_STAGES:1][FRAC_W-1:0] nrm_frac_q;
-  logic [             5:1][ SEC_W-1:0] nrm_sec_q;
+  logic [             4:1][ SEC_W-1:0] nrm_sec_q;
   logic [         NSL_W:0]             n1_lo_q;
   logic [       NSH_W-1:0]             n1_hi_q;
   logic [          NS_W:0]             n2_sum_q;
@@ -533,7 +533,9 @@ module mtsu_tod
   logic [     SHALF_W-1:0]             off_s4;
   logic [        SQTR_W:0]             s5_lo_q;
   logic [SHALF_W-1:SQTR_W]             off_s5_q;
-  logic [     SHALF_W-1:0]             off_s6_q;
+  logic [     SHALF_W-1:0]             s6_sum_q;
+  logic [     SHALF_W-1:0]             s6_sum_one_q;
+  logic [     SHALF_W-1:0]             off_s5_hi_q;
   logic [        SQTR_W:0]             n5_lo;
   logic                                n5_lo_cy;
   logic [         NSH_W:0]             n4_hi;
@@ -545,36 +547,39 @@ module mtsu_tod
   // The low quarter of the seconds is added a stage early, so the late
   // nanosecond carry only meets short chains.
   assign off_s4 = nrm_new_q[3] ? off_sec_q[SHALF_W-1:0] : old_sec_q[SHALF_W-1:0];
+
   assign n5_lo = {1'b0, s5_lo_q[SQTR_W-1:0]} + (SQTR_W + 1)'(n4_cy_q);
   assign n5_lo_cy = s5_lo_q[SQTR_W] || n5_lo[SQTR_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nrm_new_q   <= '1;
-      nrm_first_q <= '0;
-      nrm_tb_q    <= '0;
-      nrm_frac_q  <= '0;
-      nrm_sec_q   <= '0;
-      n1_lo_q     <= '0;
-      n1_hi_q     <= '0;
-      n2_sum_q    <= '0;
-      n3_sum_q    <= '0;
-      n3_lo_q     <= '0;
-      n4_ns_q     <= '0;
-      n4_cy_q     <= 1'b0;
-      n5_ns_q     <= '0;
-      n5_sec_q    <= '0;
-      n6_ns_q     <= '0;
-      n6_sec_q    <= '0;
-      s5_lo_q     <= '0;
-      off_s5_q    <= '0;
-      off_s6_q    <= '0;
+      nrm_new_q    <= '1;
+      nrm_first_q  <= '0;
+      nrm_tb_q     <= '0;
+      nrm_frac_q   <= '0;
+      nrm_sec_q    <= '0;
+      n1_lo_q      <= '0;
+      n1_hi_q      <= '0;
+      n2_sum_q     <= '0;
+      n3_sum_q     <= '0;
+      n3_lo_q      <= '0;
+      n4_ns_q      <= '0;
+      n4_cy_q      <= 1'b0;
+      n5_ns_q      <= '0;
+      n5_sec_q     <= '0;
+      n6_ns_q      <= '0;
+      n6_sec_q     <= '0;
+      s5_lo_q      <= '0;
+      off_s5_q     <= '0;
+      off_s5_hi_q  <= '0;
+      s6_sum_q     <= '0;
+      s6_sum_one_q <= '0;
     end else begin
       nrm_new_q <= {apply ? '0 : nrm_new_q[NRM_STAGES-1:1], !apply};
       nrm_first_q <= {nrm_first_q[NRM_STAGES-1:1], apply_d_q && real_q};
       nrm_tb_q <= {nrm_tb_q[NRM_STAGES-1:1], al_tb};
       nrm_frac_q <= {nrm_frac_q[NRM_STAGES-1:1], al_frac};
-      nrm_sec_q <= {nrm_sec_q[4:1], al_sec};
+      nrm_sec_q <= {nrm_sec_q[3:1], al_sec};
 
       // unstepped plus offset, low then high
       n1_lo_q <= {1'b0, al_ns[NSL_W-1:0]} + {1'b0, off_n1};
@@ -597,17 +602,20 @@ module mtsu_tod
       // seconds plus offset and carry
       s5_lo_q <= {1'b0, nrm_sec_q[3][SQTR_W-1:0]} + {1'b0, off_s4[SQTR_W-1:0]};
       off_s5_q <= off_s4[SHALF_W-1:SQTR_W];
-      off_s6_q <= nrm_new_q[4] ? off_sec_q[SEC_W-1:SHALF_W] : old_sec_q[SEC_W-1:SHALF_W];
+      // The upper half is summed for both carries a stage early, and the
+      // carry of the lower half only selects. Its offset is chosen a stage
+      // earlier still, which gives the same copy because an apply moves
+      // every sample in flight to the old copy.
+      off_s5_hi_q <= nrm_new_q[3] ? off_sec_q[SEC_W-1:SHALF_W] : old_sec_q[SEC_W-1:SHALF_W];
+      s6_sum_q <= nrm_sec_q[4][SEC_W-1:SHALF_W] + off_s5_hi_q;
+      s6_sum_one_q <= nrm_sec_q[4][SEC_W-1:SHALF_W] + off_s5_hi_q + 1'b1;
       n5_ns_q <= n4_ns_q;
       n5_sec_q <= {
         {1'b0, nrm_sec_q[4][SHALF_W-1:SQTR_W]} + {1'b0, off_s5_q} + (SHALF_W - SQTR_W + 1)'(n5_lo_cy),
         n5_lo[SQTR_W-1:0]
       };
       n6_ns_q <= n5_ns_q;
-      n6_sec_q <= {
-        nrm_sec_q[5][SEC_W-1:SHALF_W] + off_s6_q + SHALF_W'(n5_sec_q[SHALF_W]),
-        n5_sec_q[SHALF_W-1:0]
-      };
+      n6_sec_q <= {n5_sec_q[SHALF_W] ? s6_sum_one_q : s6_sum_q, n5_sec_q[SHALF_W-1:0]};
     end
   end
 

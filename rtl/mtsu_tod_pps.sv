@@ -51,14 +51,27 @@ module mtsu_tod_pps
   localparam int SETTLE = 2;
 
   typedef enum logic [6:0] {
-    PPS_START = 7'b0000001,
-    PPS_MOVE  = 7'b0000010,
-    PPS_DIV   = 7'b0000100,
-    PPS_GAP   = 7'b0001000,
-    PPS_LOAD  = 7'b0010000,
-    PPS_ARMED = 7'b0100000,
-    PPS_READY = 7'b1000000
+    PPS_START   = 7'b0000001,
+    PPS_MOVE    = 7'b0000010,
+    PPS_DIV     = 7'b0000100,
+    PPS_LOAD_LO = 7'b0001000,
+    PPS_LOAD_HI = 7'b0010000,
+    PPS_ARMED   = 7'b0100000,
+    PPS_READY   = 7'b1000000
   } pps_state_e;
+
+  // Carry-select add of two 32-bit values, so that one add fits a cycle. The
+  // upper half is formed for both carries of the lower half.
+  function automatic logic [31:0] add_split(input logic [31:0] a, input logic [31:0] b,
+                                            input logic carry_in);
+    logic [16:0] low;
+    logic [15:0] high_zero;
+    logic [15:0] high_one;
+    low       = {1'b0, a[15:0]} + {1'b0, b[15:0]} + 17'(carry_in);
+    high_zero = a[31:16] + b[31:16];
+    high_one  = a[31:16] + b[31:16] + 16'd1;
+    return {low[16] ? high_one : high_zero, low[15:0]};
+  endfunction
 
   // ==========================================================================
   // Sample window
@@ -104,6 +117,7 @@ module mtsu_tod_pps
     logic [   7:0] cmp_d8_q;
     logic [   1:0] chg_q;
     logic          wr_q;
+    logic [LO_W:0] tick_low_q;
     logic [   1:0] settle_q;
     logic          ge_q;
     logic          ge_prev_q;
@@ -138,18 +152,26 @@ module mtsu_tod_pps
     assign ge[g]      = ge_q;
     assign ge_prev[g] = ge_prev_q;
     assign gap8[g]    = cmp_d8_q;
-    assign adv[g]     = ge_q && (settle_q == '0) && !load[g];
+    assign adv[g]     = ge_q && (settle_q == '0);
     assign reach[g]   = adv[g] && !ge_prev_q && !chg_q[1];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tick_q[g]      <= '0;
+        tick_low_q     <= '0;
         tick_next_q[g] <= '0;
         wr_q           <= 1'b0;
         settle_q       <= 2'(SETTLE);
       end else begin
-        tick_next_q[g] <= tick_q[g] + ELAP_W'(period);
-        wr_q           <= load[g] || adv[g];
+        // The sum takes two cycles. A rewritten tick waits SETTLE cycles
+        // before it can move on, so the sum is ready by then.
+        tick_low_q <= {1'b0, tick_q[g][LO_W-1:0]} + {1'b0, period[LO_W-1:0]};
+        tick_next_q[g] <= {
+          tick_q[g][ELAP_W-1:LO_W] + (ELAP_W - LO_W)'(period[NS_W-1:LO_W]) +
+              (ELAP_W - LO_W)'(tick_low_q[LO_W]),
+          tick_low_q[LO_W-1:0]
+        };
+        wr_q <= load[g] || adv[g];
         if (load[g]) begin
           tick_q[g] <= load_val_q;
           settle_q  <= 2'(SETTLE);
@@ -172,101 +194,130 @@ module mtsu_tod_pps
   // nanoseconds are first moved by the step modulo 10^9, and the other grid
   // is loaded before the sequencer applies the step.
   logic              step_pend_q;
-  logic [  NS_W-1:0] step_ns_q;
+  logic [ELAP_W-1:0] step_add_q;
+  logic [  NS_W-1:0] snap_ns_q;
+  logic [ELAP_W-1:0] div_sub_q;
+  logic [    LO_W:0] snap_low_q;
+  logic [ELAP_W-1:0] snap_elap_q;
   logic              step_neg_q;
   logic              for_step_q;
   logic [ELAP_W-1:0] snap_tb_q;
+  logic [ELAP_W-1:0] snap_end_q;
   logic [    NS_W:0] moved_q;
   logic              moved_neg_q;
   logic [  NS_W-1:0] shift_q;
   logic [  NS_W-1:0] part_q;
   logic [ DIV_W-1:0] bit_q;
-  logic [ELAP_W-1:0] gap_q;
   logic              armed_q;
   logic              take_step;
-  logic [  NS_W-1:0] take_ns;
-  logic              take_neg;
-  logic [    NS_W:0] wrapped;
+  logic [ELAP_W-1:0] moved;
+  logic [ELAP_W-1:0] wrapped;
   logic              use_wrapped;
   logic [    NS_W:0] part_sh;
-  logic [  NS_W+1:0] div_diff;
-  logic [    NS_W:0] gap_diff;
+  logic [ELAP_W-1:0] div_diff;
+  logic [    LO_W:0] load_low_q;
 
-  // a request that waited through the first search uses its held copy
-  assign take_step = (state_q == PPS_ARMED) && !for_step_q && (step_start || step_pend_q);
-  assign take_ns = step_pend_q ? step_ns_q : step_ns;
-  assign take_neg = step_pend_q ? step_neg_q : step_neg;
+  assign take_step = (state_q == PPS_ARMED) && !for_step_q && step_pend_q;
 
-  assign wrapped = moved_neg_q ? moved_q + (NS_W + 1)'(NS_PER_SEC)
-                               : moved_q - (NS_W + 1)'(NS_PER_SEC);
-  assign use_wrapped = moved_neg_q ? moved_q[NS_W] : !wrapped[NS_W];
+  // nanoseconds moved by the step, then back into the second
+  assign moved = add_split(ELAP_W'(snap_ns_q), step_add_q, step_neg_q);
+  assign wrapped = add_split(
+      ELAP_W'(moved_q), moved_neg_q ? ELAP_W'(NS_PER_SEC) : ~ELAP_W'(NS_PER_SEC), !moved_neg_q
+  );
+  assign use_wrapped = moved_neg_q ? moved_q[NS_W] : !wrapped[ELAP_W-1];
+
+  // remainder step, and the tick after the sample
   assign part_sh = {part_q, shift_q[NS_W-1]};
-  assign div_diff = {1'b0, part_sh} - {2'b00, period};
-  assign gap_diff = {1'b0, period} - {1'b0, part_q};
+  assign div_diff = add_split(ELAP_W'(part_sh), div_sub_q, 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q     <= PPS_START;
       step_pend_q <= 1'b0;
-      step_ns_q   <= '0;
+      step_add_q  <= '0;
+      snap_ns_q   <= '0;
+      div_sub_q   <= '0;
+      snap_low_q  <= '0;
+      snap_elap_q <= '0;
       step_neg_q  <= 1'b0;
       for_step_q  <= 1'b0;
       snap_tb_q   <= '0;
+      snap_end_q  <= '0;
       moved_q     <= '0;
       moved_neg_q <= 1'b0;
       shift_q     <= '0;
       part_q      <= '0;
       bit_q       <= '0;
-      gap_q       <= '0;
+      load_low_q  <= '0;
       load_val_q  <= '0;
       armed_q     <= 1'b0;
     end else begin
-      if (take_step) begin
-        step_pend_q <= 1'b0;
-      end else if (step_start) begin
+      if (step_start) begin
         step_pend_q <= 1'b1;
-        step_ns_q   <= step_ns;
+        step_add_q  <= step_neg ? ~ELAP_W'(step_ns) : ELAP_W'(step_ns);
         step_neg_q  <= step_neg;
+      end else if (take_step) begin
+        step_pend_q <= 1'b0;
       end
+
+      // A step takes the sample of the cycle before, from local copies that
+      // keep the moved sum off the fanout of the sample bus.
+      snap_ns_q <= ns;
+      snap_elap_q <= elap;
+
+      // sample time base plus one period, settled long before the remainder
+      snap_low_q <= {1'b0, snap_tb_q[LO_W-1:0]} + {1'b0, period[LO_W-1:0]};
+      snap_end_q <= {
+        snap_tb_q[ELAP_W-1:LO_W] + (ELAP_W - LO_W)'(period[NS_W-1:LO_W]) +
+            (ELAP_W - LO_W)'(snap_low_q[LO_W]),
+        snap_low_q[LO_W-1:0]
+      };
+
+      // the divider's own copy of the period, off the fanout of the register
+      div_sub_q <= ~ELAP_W'(period);
 
       unique case (state_q)
         PPS_START: begin
           if (!restart) begin
-            shift_q    <= ns;
+            shift_q    <= ns << 1;
             snap_tb_q  <= elap;
             for_step_q <= 1'b0;
-            part_q     <= '0;
-            bit_q      <= DIV_W'(NS_W - 1);
+            part_q     <= NS_W'(ns[NS_W-1]);
+            bit_q      <= DIV_W'(NS_W - 2);
             state_q    <= PPS_DIV;
           end
         end
 
-        // sample moved by the step, wrapped into the second
         PPS_MOVE: begin
-          shift_q <= use_wrapped ? wrapped[NS_W-1:0] : moved_q[NS_W-1:0];
-          part_q  <= '0;
-          bit_q   <= DIV_W'(NS_W - 1);
+          shift_q <= (use_wrapped ? wrapped[NS_W-1:0] : moved_q[NS_W-1:0]) << 1;
+          part_q  <= NS_W'(use_wrapped ? wrapped[NS_W-1] : moved_q[NS_W-1]);
+          bit_q   <= DIV_W'(NS_W - 2);
           state_q <= PPS_DIV;
         end
 
-        // remainder, one bit a cycle
+        // Remainder, one bit a cycle. The top bit is taken as it is, which
+        // holds for a period of two or more.
         PPS_DIV: begin
           shift_q <= shift_q << 1;
-          part_q  <= div_diff[NS_W+1] ? part_sh[NS_W-1:0] : div_diff[NS_W-1:0];
+          part_q  <= div_diff[ELAP_W-1] ? part_sh[NS_W-1:0] : div_diff[NS_W-1:0];
           bit_q   <= bit_q - 1'b1;
           if (bit_q == '0) begin
-            state_q <= PPS_GAP;
+            state_q <= PPS_LOAD_LO;
           end
         end
 
-        PPS_GAP: begin
-          gap_q   <= ELAP_W'(gap_diff[NS_W-1:0]);
-          state_q <= PPS_LOAD;
+        // sample time base plus the period less the remainder
+        PPS_LOAD_LO: begin
+          load_low_q <= {1'b0, snap_end_q[LO_W-1:0]} + {1'b0, ~part_q[LO_W-1:0]} + 1'b1;
+          state_q    <= PPS_LOAD_HI;
         end
-
-        PPS_LOAD: begin
-          load_val_q <= snap_tb_q + gap_q;
-          state_q    <= PPS_ARMED;
+        PPS_LOAD_HI: begin
+          load_val_q <= {
+            snap_end_q[ELAP_W-1:LO_W] + ~(ELAP_W - LO_W)'(part_q[NS_W-1:LO_W]) +
+                (ELAP_W - LO_W)'(load_low_q[LO_W]),
+            load_low_q[LO_W-1:0]
+          };
+          state_q <= PPS_ARMED;
         end
 
         PPS_ARMED: begin
@@ -274,9 +325,9 @@ module mtsu_tod_pps
           if (for_step_q) begin
             state_q <= PPS_READY;
           end else if (take_step) begin
-            snap_tb_q   <= elap;
-            moved_q     <= take_neg ? {1'b0, ns} - {1'b0, take_ns} : {1'b0, ns} + {1'b0, take_ns};
-            moved_neg_q <= take_neg;
+            snap_tb_q   <= snap_elap_q;
+            moved_q     <= moved[NS_W:0];
+            moved_neg_q <= step_neg_q;
             for_step_q  <= 1'b1;
             state_q     <= PPS_MOVE;
           end
@@ -392,6 +443,8 @@ module mtsu_tod_pps
   // samples that can reach it behind the target's own latency.
   logic [ELAP_W-1:0] fire_tick_q;
   logic              fire_q;
+  logic              fire_d_q;
+  logic [    LO_W:0] tgt_low_q;
   logic [ELAP_W-1:0] tgt_q;
   logic              tgt_ok_q;
   logic [    LO_W:0] el_lo_q;
@@ -410,6 +463,8 @@ module mtsu_tod_pps
     if (!rst_n) begin
       fire_tick_q  <= '0;
       fire_q       <= 1'b0;
+      fire_d_q     <= 1'b0;
+      tgt_low_q    <= '0;
       tgt_q        <= '0;
       tgt_ok_q     <= 1'b0;
       el_lo_q      <= '0;
@@ -422,16 +477,24 @@ module mtsu_tod_pps
       high_q       <= 1'b0;
     end else begin
       // target
-      fire_q <= fire;
+      fire_q   <= fire;
+      fire_d_q <= fire_q;
       if (fire) begin
         fire_tick_q <= tick_q[tag_q[2]];
       end
       if (fire_q) begin
-        tgt_q <= fire_tick_q + ELAP_W'(width);
+        tgt_low_q <= {1'b0, fire_tick_q[LO_W-1:0]} + {1'b0, width[LO_W-1:0]};
+      end
+      if (fire_d_q) begin
+        tgt_q <= {
+          fire_tick_q[ELAP_W-1:LO_W] + (ELAP_W - LO_W)'(width[NS_W-1:LO_W]) +
+              (ELAP_W - LO_W)'(tgt_low_q[LO_W]),
+          tgt_low_q[LO_W-1:0]
+        };
       end
       if (fire) begin
         tgt_ok_q <= 1'b0;
-      end else if (fire_q) begin
+      end else if (fire_d_q) begin
         tgt_ok_q <= 1'b1;
       end
 
@@ -485,7 +548,8 @@ module mtsu_tod_pps
   // time-base bits outside the compared window, and the carry of the gap
   logic unused_bits;
   assign unused_bits = ^{
-    tb[TB_W-1:TB_FRAC_W+ELAP_W], tb[TB_FRAC_W-1:0], gap_diff[NS_W], div_diff[NS_W], ge, ge_prev
+    tb[TB_W-1:TB_FRAC_W+ELAP_W], tb[TB_FRAC_W-1:0], moved[ELAP_W-1:NS_W+1], wrapped[ELAP_W-2:NS_W],
+    div_diff[ELAP_W-2:NS_W], ge, ge_prev
   };
 
   // ==========================================================================
@@ -501,8 +565,8 @@ module mtsu_tod_pps
   a_code_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rise_sr_q[RISE_AT] |-> !code_busy_q);
 
-  a_period_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) period != '0);
+  a_period_range :
+  assert property (@(posedge clk) disable iff (!rst_n) period >= NS_W'(2));
 
   // a fire only where the compare put the tick inside the sample's cycle
   a_fire_in_cycle :
@@ -530,6 +594,12 @@ module mtsu_tod_pps
   a_moved_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     state_q == PPS_MOVE |-> (use_wrapped ? wrapped[NS_W-1:0] : moved_q[NS_W-1:0]) < NS_PER_SEC);
+
+  // the tick after the sample lies within one period of it
+  a_load_range :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      state_q == PPS_LOAD_HI
+  ) |-> load_val_q - snap_tb_q <= ELAP_W'(period) && load_val_q != snap_tb_q);
 
   a_load_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(load));
