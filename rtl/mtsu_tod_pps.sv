@@ -113,7 +113,7 @@ module mtsu_tod_pps
   for (genvar g = 0; g < GRIDS; g++) begin : g_grid
     logic [LO_W:0] cmp_lo_q;
     logic [HI_W:0] cmp_tb_hi_q;
-    logic [HI_W:0] cmp_tick_hi_q;
+    logic [HI_W:0] tick_hi_q;
     logic [   7:0] cmp_d8_q;
     logic [   1:0] chg_q;
     logic          wr_q;
@@ -123,26 +123,26 @@ module mtsu_tod_pps
     logic          ge_prev_q;
     logic [HI_W:0] cmp_hi;
 
-    assign cmp_hi = cmp_tb_hi_q - cmp_tick_hi_q - (HI_W + 1)'(cmp_lo_q[LO_W]);
+    assign cmp_hi = cmp_tb_hi_q - tick_hi_q - (HI_W + 1)'(cmp_lo_q[LO_W]);
 
     // time base against the tick, low half then high half
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cmp_lo_q      <= '0;
-        cmp_tb_hi_q   <= '0;
-        cmp_tick_hi_q <= '0;
-        cmp_d8_q      <= '0;
-        chg_q         <= '0;
-        ge_q          <= 1'b0;
-        ge_prev_q     <= 1'b0;
+        cmp_lo_q    <= '0;
+        cmp_tb_hi_q <= '0;
+        tick_hi_q   <= '0;
+        cmp_d8_q    <= '0;
+        chg_q       <= '0;
+        ge_q        <= 1'b0;
+        ge_prev_q   <= 1'b0;
       end else begin
-        cmp_lo_q      <= {1'b0, elap[LO_W-1:0]} - {1'b0, tick_q[g][LO_W-1:0]};
-        cmp_tb_hi_q   <= elap[ELAP_W-1:LO_W];
-        cmp_tick_hi_q <= tick_q[g][ELAP_W-1:LO_W];
-        cmp_d8_q      <= tick_q[g][7:0] - elap[7:0];
-        chg_q         <= {chg_q[0], wr_q};
-        ge_q          <= !cmp_hi[HI_W];
-        ge_prev_q     <= ge_q;
+        cmp_lo_q    <= {1'b0, elap[LO_W-1:0]} - {1'b0, tick_q[g][LO_W-1:0]};
+        tick_hi_q   <= tick_q[g][ELAP_W-1:LO_W];
+        cmp_d8_q    <= tick_q[g][7:0] - elap[7:0];
+        chg_q       <= {chg_q[0], wr_q};
+        cmp_tb_hi_q <= elap[ELAP_W-1:LO_W];
+        ge_q        <= !cmp_hi[HI_W];
+        ge_prev_q   <= ge_q;
       end
     end
 
