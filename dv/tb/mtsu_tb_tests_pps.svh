@@ -433,6 +433,7 @@
     real   base;
     real   period;
     int    edges[4] = '{1, 50, 150, 250};
+    int    first;
 
     servo_bring_up();
     pps_period_ns = 100_000.0;
@@ -441,14 +442,16 @@
     period = pps_period_ns;
 
     // the new period and width apply at the tick of the next second
+    // A tick at the reset release may give a pulse, so only later ones count.
     check_tod(s);
     tod_step(1'b0, 0, 1_000_000_000 - s.ns - 20000);
+    first = pps_seen.size();
     reg_write(R_REF_PERIOD, 32'(longint'(pps_period_ns)));
     reg_write(R_PPS_WIDTH, 32'(longint'(pps_width_ns)));
     #(3.0 * pps_period_ns);
-    if (pps_seen.size() != 3) begin
+    if (pps_seen.size() - first != 3) begin
       tb_error($sformatf("%0d pulses at the 1 s tick and the two after it, 3 expected",
-                         pps_seen.size()));
+                         pps_seen.size() - first));
     end
     pps_measure_landing();
     $display("steps land on rising edge %0d after the call", pps_land_cycles);
