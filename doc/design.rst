@@ -1323,8 +1323,10 @@ record is written.
 The reader prefetches up to four descriptors and keeps up to four beats in an
 output FIFO, counting reads in flight, so the one-cycle RAM latency costs no
 throughput. The output FIFO holds its head entry in a register, so
-``tvalid``, ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` all come straight
-from flops, and ``tvalid`` is low while ``rst_n`` is low. A beat that
+``tvalid``, ``tdata``, ``tkeep`` and ``tuser`` all come straight from flops,
+and ``tvalid`` is low while ``rst_n`` is low. The head register has no reset,
+so ``tlast`` is its flop gated by ``tvalid``, which keeps it low and known
+whenever ``tvalid`` is low. A beat that
 reaches an empty output FIFO is presented in the next cycle, as from a
 first-word-fall-through FIFO. ``tvalid`` and the beat stay unchanged until
 ``tready`` is high.

@@ -165,7 +165,7 @@ Each port has one AXI4-Stream master with a 256-bit TDATA. Byte 0 of a frame
 (the first destination address byte) is ``tdata[7:0]`` of its first beat.
 TKEEP marks valid bytes and is all ones except on the last beat, where it
 marks the low ``length mod 32`` bytes (all ones when that is zero). TLAST
-marks the last beat. TVALID and all payload fields stay stable while TREADY
+marks the last beat and is low whenever TVALID is low. TVALID and all payload fields stay stable while TREADY
 is low. Frames leave in arrival order.
 
 6.2 TUSER

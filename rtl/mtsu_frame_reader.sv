@@ -256,12 +256,14 @@ module mtsu_frame_reader
       .count    (ofifo_count)
   );
 
+  // The head register has no reset, so TLAST is gated by TVALID to be
+  // known from reset on.
   always_comb begin
     axis_req        = '0;
     axis_req.tvalid = out_valid;
     axis_req.tdata  = out_beat.tdata;
     axis_req.tkeep  = out_beat.tkeep;
-    axis_req.tlast  = out_beat.tlast;
+    axis_req.tlast  = out_valid && out_beat.tlast;
     axis_req.tuser  = out_beat.tuser;
   end
 
