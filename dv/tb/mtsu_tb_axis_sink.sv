@@ -54,6 +54,10 @@ module mtsu_tb_axis_sink
   end
 
   always @(negedge clk) begin
+    if (seen_reset && req.tvalid !== 1'b1 && req.tlast !== 1'b0) begin
+      tb_error($sformatf("port %0d: TLAST %b while TVALID is %b", PORT, req.tlast, req.tvalid));
+    end
+
     if (!seen_reset) begin
       // nothing to check before the first reset
     end else if (!rst_n) begin
