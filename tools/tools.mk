@@ -17,3 +17,6 @@ ELAB_CMD := gatesyn lint --top mtsu_build --rules chip --no-latches \
 
 # synthesis and its timing reports
 include tools/synth.mk
+
+# gate-level runs of the synthesized netlist
+include tools/gls.mk
