@@ -52,12 +52,12 @@ module mtsu_gls_known
   // Edges in reset
   // ==========================================================================
 
-  int  rises_in_reset = 0;
-  bit  edge_in_reset  = 1'b0;
-  bit  armed          = 1'b0;
-  bit  released       = 1'b0;
-  real armed_ns       = -1.0;
-  real first_known_ns = -1.0;
+  int  rises_in_reset    = 0;
+  bit  edge_in_reset     = 1'b0;
+  bit  armed             = 1'b0;
+  bit  released          = 1'b0;
+  real armed_ns          = -1.0;
+  real first_known_ns    = -1.0;
   int  data_x_at_release = -1;
 
   always @(posedge clk) begin
@@ -79,7 +79,7 @@ module mtsu_gls_known
   // Checks
   // ==========================================================================
 
-  longint unsigned samples = 0;
+  longint unsigned samples         = 0;
   int              unknown_samples = 0;
 
   // Outputs are read mid-cycle, where every zero-delay path has settled.
