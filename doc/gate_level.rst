@@ -108,23 +108,25 @@ RTL run of the same test and seed (section 4).
 ==========
 
 The following table gives the runs of ``make gls`` on the netlist of
-``make synth``. The run time is wall time on a machine shared with other
-jobs and includes the netlist compile.
+``make synth`` (364,985 cells, of which 103,531 flops and 106 register-file
+macros). The run time is wall time on a machine shared with other jobs and
+includes the netlist compile. The whole test runs in each case, without a
+shortened traffic phase. The target took 11 minutes for the two runs.
 
 ============ ==== ====== ===================== =============== ============== ========
 Test         Seed Result Frames, port 0 and 1  Same as RTL run Cycles checked Run time
 ============ ==== ====== ===================== =============== ============== ========
-throughput   6    pass   7,026 and 7,024       yes             43,218         403 s
-end_to_end   3    pass   1,237 and 1,234       yes             63,343         489 s
+throughput   6    pass   7,026 and 7,024       yes             43,218         318 s
+end_to_end   3    pass   1,237 and 1,234       yes             63,343         344 s
 ============ ==== ====== ===================== =============== ============== ========
 
 Both runs start from unknown flops (all 512 TDATA bits are unknown at the
 release of the reset). Every control output is known from the falling edge
 that follows the first rising edge in reset (2.6 ns), and none is unknown in
-any checked cycle. The frame counts, the stamp counts by status, the worst stamp
-errors (14 ps and 12 ps in ``throughput``, 17 ps and 25 ps in
-``end_to_end``) and the number of time-of-day snapshots checked are the same
-as in the RTL runs of the same test and seed.
+any checked cycle. The frame counts, the stamp counts by status, the worst
+stamp errors (14 ps and 12 ps in ``throughput``, 17 ps and 25 ps in
+``end_to_end``) and the number of time-of-day snapshots checked (19 and 28)
+are the same as in the RTL runs of the same test and seed.
 
 An earlier netlist failed the control-output check: TLAST was unknown in
 reset and until the first beat of each port, because the head register of
