@@ -246,7 +246,7 @@ def main():
     global BUILD
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim-cmd", default=os.environ.get("SIM_CMD", ""))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--only", default="")
     parser.add_argument("--build-dir", default="",

@@ -135,7 +135,7 @@ def main():
     parser.add_argument("--waivers", default=os.path.join(ROOT, "dv/mutants/waivers.tsv"))
     parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
     parser.add_argument("--sim-cmd", default=os.environ.get("SIM_CMD", ""))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
     args = parser.parse_args()
