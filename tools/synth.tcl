@@ -52,7 +52,8 @@ set_layout_estimate -figures {pin_trees 4}
 # Synthesis
 # ----------------------------------------------------------------------------
 
-synthesize -effort medium
+# The inner stages guide the equivalence check and leave the netlist as it is.
+synthesize -effort medium -stages $out_dir/stages
 
 # ----------------------------------------------------------------------------
 # Reports

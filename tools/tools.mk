@@ -17,3 +17,6 @@ ELAB_CMD := gatesyn lint --top mtsu_build --rules chip --no-latches \
 
 # synthesis and its timing reports
 include tools/synth.mk
+
+# layout and equivalence check, outside CI
+include tools/pnr.mk

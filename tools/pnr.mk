@@ -1,0 +1,38 @@
+# ============================================================================
+# pnr.mk : layout and equivalence check of the synthesized netlists
+# ============================================================================
+
+PNR_DIR    := build/pnr
+PNR_CONFIG := syn/layout/config.mk
+PNR_CORES  ?= 4
+PNR_TOP    := mtsu_build
+PNR_UNITS  ?= $(SYNTH_UNITS)
+
+LEC_DIR    := build/lec
+
+# the whole default build, then each unit alone for the equivalence check
+PNR_JOBS   := $(PNR_TOP):full $(foreach u,$(PNR_UNITS),$(u):$(u))
+
+.PHONY: pnr pnr-layout pnr-report lec
+
+pnr: synth synth-units
+	$(MAKE) --no-print-directory pnr-layout
+	$(MAKE) --no-print-directory pnr-report
+	$(MAKE) --no-print-directory lec
+
+pnr-layout:
+	@set -e; status=0; \
+	PNR_CORES=$(PNR_CORES) bash tools/pnr.sh $(PNR_DIR) full $(PNR_TOP) \
+	  $(SYNTH_DIR)/full/$(PNR_TOP)/$(PNR_TOP).v $(PNR_CONFIG) || status=1; \
+	for unit in $(PNR_UNITS); do \
+	  PNR_CORES=$(PNR_CORES) bash tools/pnr.sh $(PNR_DIR) $$unit $$unit \
+	    $(SYNTH_DIR)/units/$$unit/$$unit.v $(PNR_CONFIG) || status=1; \
+	done; \
+	exit $$status
+
+pnr-report:
+	python3 syn/layout/signoff_table.py $(PNR_DIR) $(PNR_JOBS)
+
+# each routed netlist against its source
+lec:
+	bash tools/lec.sh $(LEC_DIR) $(PNR_DIR) $(SYNTH_DIR) $(PNR_JOBS)
