@@ -6,7 +6,9 @@ PNR_DIR    := build/pnr
 PNR_CONFIG := syn/layout/config.mk
 PNR_CORES  ?= 4
 PNR_TOP    := mtsu_build
-PNR_UNITS  ?= $(SYNTH_UNITS)
+# The marker round timer sits in the port outside every unit, so it is
+# laid out and checked alone as well.
+PNR_UNITS  ?= $(SYNTH_UNITS) mtsu_marker_round
 
 LEC_DIR    := build/lec
 
@@ -15,7 +17,8 @@ PNR_JOBS   := $(PNR_TOP):full $(foreach u,$(PNR_UNITS),$(u):$(u))
 
 .PHONY: pnr pnr-layout pnr-report lec
 
-pnr: synth synth-units
+pnr: synth
+	$(MAKE) --no-print-directory synth-units SYNTH_UNITS="$(PNR_UNITS)"
 	$(MAKE) --no-print-directory pnr-layout
 	$(MAKE) --no-print-directory pnr-report
 	$(MAKE) --no-print-directory lec
