@@ -1,0 +1,262 @@
+==========================
+Melfi-TSU Sign-off
+==========================
+
+1. Layout Flow
+==============
+
+The block is laid out on ASAP7 by the stock OpenROAD flow, which takes the
+synthesized netlist as it is and runs floorplan, placement, clock tree,
+global and detailed routing, fill and the final report. The settings are in
+``syn/layout/config.mk`` and the constraints are those of synthesis
+(``syn/constraints.sdc``). ``make pnr`` synthesizes, lays out every netlist,
+prints the figures and runs the equivalence check. ``make pnr-layout``,
+``make pnr-report`` and ``make lec`` run these steps alone. The tools behind
+each target are listed in the tool flow document (``tools/``).
+
+The following table gives the settings that apply to every layout.
+
+========================= ====================================================
+Setting                   Value
+========================= ====================================================
+Platform                  ASAP7, RVT cells, NLDM libraries
+Corners                   WC (SS, 0.63 V, 100 C) for setup repair, WC and BC
+                          (FF, 0.77 V, 25 C) for every timing report
+Core clock ``clk``        1739 ps (575 MHz)
+Lane clocks               2482 ps (402.83 MHz), one per lane clock bit
+Port delays               -max half and -min a fifth of the period, on every
+                          port but the clocks, resets and ``pps_in``
+Macros                    ``fakeregfile_32x46``, ``_64x64``, ``_128x64`` by
+                          LEF and Liberty, one Liberty file at both corners
+Macro halo                2 um by 2 um
+Core utilization          45 %
+Placement density         0.60
+Hold margin               5 ps
+Cores                     4
+========================= ====================================================
+
+The reset synchronizer outputs reach tens of thousands of clear pins and are
+not buffered by synthesis. Recovery and removal checks are therefore left out
+until the reset nets are buffered after global placement, and only the data
+pins are timed in the floorplan and global placement steps
+(``syn/layout/data_pins_only.tcl``). From the placement repair on, every
+check is timed.
+
+The constraints reach the flow with their minimum and maximum port delays.
+The summary (``make pnr-report``) reads the final constraints of each run
+and fails where a port that is neither a clock nor a false-path input lacks
+either delay.
+
+2. Default Build
+================
+
+2.1 Build
+---------
+
+The default build (two ports, deskew depth 64) is laid out whole, without a
+reduced build, from the netlist of ``make synth`` on the RTL before the
+tracker and register-port timing fixes and the bounds on the Gray-coded
+crossings. Detailed routing of this layout did not finish (section 2.2).
+The following table gives what the layout took up to global routing, as
+``make pnr-layout`` measured it.
+
+=========================== ===============================================
+Figure                      Value
+=========================== ===============================================
+Netlist cells               363,357 (``make synth``), 89,134 um2
+Layout instances            429,207, of them 106 register-file macros
+Cell area                   64,217 um2 (with tap, clock tree and repair cells)
+Macro area                  29,775 um2
+Core area                   199,289 um2 (die 201,210 um2)
+Utilization                 47.2 %
+Clock tree                  4,374 buffers
+Hold buffers                2,253
+Global route wirelength     3,167,668 um, overflow 118 tracks on 118 edges
+=========================== ===============================================
+
+2.2 Timing and Routing
+----------------------
+
+Timing at the end of global routing is taken on the parasitics of the global
+routes and is the worst of the WC and BC corners. The following table gives
+it after each step, as ``make pnr-layout`` measured it.
+
+===================== ================= =================
+Step                  Worst setup (ps)  Worst hold (ps)
+===================== ================= =================
+Placement repair      +42.0             +3.9
+Clock tree            -82.2             +5.7
+Global route repair   +64.6             +10.9
+===================== ================= =================
+
+Setup and hold were met at both corners after the repair of the global
+route, with a total negative slack of 0. No figure after detailed routing and
+extraction exists, so the sign-off figures of the default build (every net
+routed, no router DRC violation, setup and hold slack per corner on the
+extracted layout) are missing.
+
+Detailed routing was stopped after 31 minutes, at its sixth iteration, with
+7,764 violations (39,568 after the first iteration, 14,103 after the second
+and 8,830 after the fifth). Of the 15,528 entries in the router's interim
+report, 13,934 are spacing faults to fixed shapes on M4, and they lie along
+the edges of the register-file macros (for example at x = 141.17 um to
+141.23 um, the left edge of a ``fakeregfile_128x64`` placed at
+x = 141.183 um). The cause was not analysed further. The macro positions,
+which are not aligned to the routing tracks, and the 2 um halo are the first
+suspects.
+
+2.3 Run Time
+------------
+
+The layout ran on four cores of a machine that other jobs loaded to about
+20 runnable threads on 8 cores, so the times are long for the tool. The
+following table gives the wall time of each stage, from the flow's logs of
+``make pnr-layout``. The netlist took 9 minutes in ``make synth`` on three
+threads.
+
+======================== ==========================
+Stage                    Wall time
+======================== ==========================
+Floorplan and repair     2 min 25 s
+Macro placement          1 min 30 s
+Taps and power grid      13 s
+Global placement         6 min 53 s
+Placement repair         1 min 50 s
+Detailed placement       3 min 13 s
+Clock tree and repair    21 min 56 s
+Global route and repair  5 min 52 s
+Detailed route           31 min, stopped
+Total                    about 75 min, unfinished
+======================== ==========================
+
+2.4 Synthesis of the Fixed RTL
+------------------------------
+
+The tracker and register-port fixes and the bounds on the Gray-coded
+crossings were synthesized (``make synth``) but not laid out. The following
+table compares the two netlists, as ``make synth`` reported them.
+
+=============================== ================ ================
+Figure                          Laid out         Fixed RTL
+=============================== ================ ================
+Cells                           363,357          364,228
+Area (um2)                      89,134           89,355
+Setup, layout estimate (ps)     +64              +72
+Setup, ideal clocks (ps)        -143             -84
+=============================== ================ ================
+
+3. Units
+========
+
+Each unit of ``make synth-units``, and the marker round timer of the port,
+is also laid out alone from the same settings and constraints, because the
+equivalence check of the whole netlist does not finish (section 4). These
+layouts are on the fixed RTL and constraints. Their ports carry the port
+delays of the constraints, which do not hold inside the whole design, so
+their timing is given for reference and is not the sign-off figure. The
+following table lists them, as ``make pnr-layout`` and ``make pnr-report``
+measured them. Cells exclude tap and fill cells, a second figure counts the
+macros, and the slacks are the worst of each corner on the extracted layout.
+
+Every net of every unit was routed. The units without macros routed with no
+DRC violation and met setup and hold at both corners. The reference capture
+unit, whose two register-file macros are the only ones among the units that
+finished, ended with 583 violations, all on M4 (and one on V4) where wires
+reach the pins along one edge of a macro. This is the fault of the default
+build in a form small enough to study.
+
+.. units start
+
+====================== ========== ====== ============= ===== ============= ============= ============
+Unit                   Cells      Util.  Routed nets   DRC   WC setup/hold BC setup/hold Wall
+                                  (%)                        (ps)          (ps)          (min)
+====================== ========== ====== ============= ===== ============= ============= ============
+``mtsu_lane_rx``       9,008      47.5   8977/8977     0     +554/+47      +727/+20      6.0
+``mtsu_marker_lock``   3,429      52.8   4022/4022     0     +358/+45      +618/+18      4.2
+``mtsu_marker_round``  57         52.8   61/61         0     +661/+82      +771/+38      4.3
+``mtsu_deskew``        -          -      -             -     -             -             not finished
+``mtsu_pcs_decode``    7,196      49.7   7538/7538     0     +458/+54      +684/+23      6.0
+``mtsu_lane_tracker``  7,801      47.3   8779/8779     0     +286/+56      +607/+23      4.2
+``mtsu_stamp``         -          -      -             -     -             -             not finished
+``mtsu_tod``           -          -      -             -     -             -             not finished
+``mtsu_frame_out``     -          -      -             -     -             -             not finished
+``mtsu_regs``          -          -      -             -     -             -             not finished
+``mtsu_ref_capture``   14,067 + 2 47.6   14991/14991   583   +241/+57      +632/+14      12.1
+``mtsu_servo``         10,270     48.8   11220/11220   0     +290/+58      +627/+25      11.2
+====================== ========== ====== ============= ===== ============= ============= ============
+
+.. units end
+
+4. Equivalence Check
+====================
+
+``make lec`` proves each routed netlist against the source that it was
+synthesized from. The reference keeps the register-file macros as library
+cells, and the check uses the inner stages of synthesis as hints. Every clock
+port is listed. The pulse and crossing rule is off because the design has
+several clocks, so glitches and crossings are not checked. An x of the
+reference (reads past the end of arrays whose size is not a power of two) may
+take any value in the netlist. Only a proof counts as a pass, and an
+undecided run is a failure. Each proof is a replacement claim with the
+registers free (not paired one to one), checked by the tool's certificate
+checker. The whole default build was tried only as its synthesized netlist
+(before the timing fixes, 1,500 s budget on two threads), because its layout
+has no routed netlist. The following table gives the results, as
+``make lec`` measured them.
+
+.. lec start
+
+========================== ============ ========== ============================
+Netlist                    Cells        Wall (s)   Result
+========================== ============ ========== ============================
+``mtsu_build``, synthesis  363,357      1,500      undecided (budget)
+``mtsu_build``, routed     -            -          not run (no routed netlist)
+``mtsu_lane_rx``           9,008        16         equivalent
+``mtsu_marker_lock``       3,429        14         equivalent
+``mtsu_marker_round``      57           7          equivalent
+``mtsu_deskew``            -            -          not run
+``mtsu_pcs_decode``        7,196        23         equivalent
+``mtsu_lane_tracker``      7,801        21         equivalent
+``mtsu_stamp``             -            -          not run
+``mtsu_tod``               -            -          not run
+``mtsu_frame_out``         -            -          not run
+``mtsu_regs``              -            -          not run
+``mtsu_ref_capture``       14,067       -          not run
+``mtsu_servo``             10,270       55         equivalent
+========================== ============ ========== ============================
+
+.. lec end
+
+5. Not Run and Misses
+=====================
+
+The following table lists each sign-off check that was not run or not met,
+with its reason.
+
+================================== ============================================
+Check                              Status
+================================== ============================================
+Layout of the fixed RTL            Not run. The tracker and register-port
+                                   fixes and the bounds on the Gray-coded
+                                   crossings arrived after the layout of
+                                   section 2 had reached detailed routing.
+                                   Only ``make synth`` was run on them
+                                   (section 2.4).
+Routing of the default build       Missed. Detailed routing stopped at the
+                                   sixth iteration with 7,764 violations
+                                   (section 2.2).
+Timing of the routed default build Not measured. Figures exist up to the
+                                   repair of the global route only.
+Reduced build                      Not run. The default build was taken
+                                   whole, and its routing did not converge
+                                   within the time that remained.
+Equivalence of the default build   Undecided. The synthesized netlist against
+                                   its source ran out of its 1,500 s budget
+                                   (exit 2), and no routed netlist exists.
+Equivalence of the top level       Not run. ``mtsu_top`` and ``mtsu_port``
+                                   hold the wiring between the units and
+                                   some logic of their own, which no unit
+                                   contains.
+GDS merge and KLayout DRC          Run by the flow for each unit (the merge
+                                   only). The KLayout rule deck was not run.
+================================== ============================================
