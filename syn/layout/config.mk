@@ -48,6 +48,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 
+# The register block alone has 4,783 ports, more than every second track of
+# its die edge can take, so its pins may use every track.
+ifeq ($(DESIGN_NAME),mtsu_regs)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Recovery and removal checks are left out until the reset nets are buffered
 # after global placement, because an unbuffered reset tree would draw every
 # early repair to a few thousand-load nets.
