@@ -143,6 +143,7 @@ Cells                           363,357          364,228
 Area (um2)                      89,134           89,355
 Setup, layout estimate (ps)     +64              +72
 Setup, ideal clocks (ps)        -143             -84
+Hold, fast corner (ps)          +3               +3
 =============================== ================ ================
 
 3. Units
@@ -163,7 +164,10 @@ DRC violation and met setup and hold at both corners. The reference capture
 unit, whose two register-file macros are the only ones among the units that
 finished, ended with 583 violations, all on M4 (and one on V4) where wires
 reach the pins along one edge of a macro. This is the fault of the default
-build in a form small enough to study.
+build in a form small enough to study. The register block alone has 4,783
+ports, more than every second track of its die edge can take, so its pins
+may use every track (``PLACE_PINS_ARGS``). That setting applies to that unit
+only.
 
 .. units start
 
@@ -177,8 +181,8 @@ Unit                   Cells      Util.  Routed nets   DRC   WC setup/hold BC se
 ``mtsu_deskew``        -          -      -             -     -             -             not finished
 ``mtsu_pcs_decode``    7,196      49.7   7538/7538     0     +458/+54      +684/+23      6.0
 ``mtsu_lane_tracker``  7,801      47.3   8779/8779     0     +286/+56      +607/+23      4.2
-``mtsu_stamp``         -          -      -             -     -             -             not finished
-``mtsu_tod``           -          -      -             -     -             -             not finished
+``mtsu_stamp``         23,231     48.5   24985/24985   0     +270/+38      +677/+13      5.1
+``mtsu_tod``           14,675     47.6   15171/15171   0     +191/+52      +698/+21      4.4
 ``mtsu_frame_out``     -          -      -             -     -             -             not finished
 ``mtsu_regs``          -          -      -             -     -             -             not finished
 ``mtsu_ref_capture``   14,067 + 2 47.6   14991/14991   583   +241/+57      +632/+14      12.1
@@ -217,11 +221,11 @@ Netlist                    Cells        Wall (s)   Result
 ``mtsu_deskew``            -            -          not run
 ``mtsu_pcs_decode``        7,196        23         equivalent
 ``mtsu_lane_tracker``      7,801        21         equivalent
-``mtsu_stamp``             -            -          not run
-``mtsu_tod``               -            -          not run
+``mtsu_stamp``             23,231       22         equivalent
+``mtsu_tod``               14,675       12         equivalent
 ``mtsu_frame_out``         -            -          not run
 ``mtsu_regs``              -            -          not run
-``mtsu_ref_capture``       14,067       -          not run
+``mtsu_ref_capture``       14,067       43         equivalent
 ``mtsu_servo``             10,270       55         equivalent
 ========================== ============ ========== ============================
 
