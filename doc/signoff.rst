@@ -101,9 +101,8 @@ and 8,830 after the fifth). Of the 15,528 entries in the router's interim
 report, 13,934 are spacing faults to fixed shapes on M4, and they lie along
 the edges of the register-file macros (for example at x = 141.17 um to
 141.23 um, the left edge of a ``fakeregfile_128x64`` placed at
-x = 141.183 um). The cause was not analysed further. The macro positions,
-which are not aligned to the routing tracks, and the 2 um halo are the first
-suspects.
+x = 141.183 um). The cause was not analysed further. The units with macros
+show the same fault (section 3).
 
 2.3 Run Time
 ------------
@@ -159,18 +158,6 @@ following table lists them, as ``make pnr-layout`` and ``make pnr-report``
 measured them. Cells exclude tap and fill cells, a second figure counts the
 macros, and the slacks are the worst of each corner on the extracted layout.
 
-Every net of every unit was routed. The units without macros routed with no
-DRC violation and met setup and hold at both corners. The reference capture
-unit, whose two register-file macros are the only ones among the units that
-finished, ended with 583 violations, all on M4 (and one on V4) where wires
-reach the pins along one edge of a macro. This is the fault of the default
-build in a form small enough to study. The register block alone has 4,783
-ports, more than every second track of its die edge can take, so its pins
-may use every track (``PLACE_PINS_ARGS``). That setting applies to that unit
-only.
-
-.. units start
-
 ====================== ========== ====== ============= ===== ============= ============= ============
 Unit                   Cells      Util.  Routed nets   DRC   WC setup/hold BC setup/hold Wall
                                   (%)                        (ps)          (ps)          (min)
@@ -178,18 +165,35 @@ Unit                   Cells      Util.  Routed nets   DRC   WC setup/hold BC se
 ``mtsu_lane_rx``       9,008      47.5   8977/8977     0     +554/+47      +727/+20      6.0
 ``mtsu_marker_lock``   3,429      52.8   4022/4022     0     +358/+45      +618/+18      4.2
 ``mtsu_marker_round``  57         52.8   61/61         0     +661/+82      +771/+38      4.3
-``mtsu_deskew``        -          -      -             -     -             -             not finished
+``mtsu_deskew``        -          -      -             1,881 -             -             stopped
 ``mtsu_pcs_decode``    7,196      49.7   7538/7538     0     +458/+54      +684/+23      6.0
 ``mtsu_lane_tracker``  7,801      47.3   8779/8779     0     +286/+56      +607/+23      4.2
 ``mtsu_stamp``         23,231     48.5   24985/24985   0     +270/+38      +677/+13      5.1
 ``mtsu_tod``           14,675     47.6   15171/15171   0     +191/+52      +698/+21      4.4
-``mtsu_frame_out``     -          -      -             -     -             -             not finished
-``mtsu_regs``          -          -      -             -     -             -             not finished
+``mtsu_frame_out``     -          -      -             5,391 -             -             no report
+``mtsu_regs``          27,432     51.5   30518/30518   0     +108/+72      +483/+31      2.9
 ``mtsu_ref_capture``   14,067 + 2 47.6   14991/14991   583   +241/+57      +632/+14      12.1
 ``mtsu_servo``         10,270     48.8   11220/11220   0     +290/+58      +627/+25      11.2
 ====================== ========== ====== ============= ===== ============= ============= ============
 
-.. units end
+The units without macros routed with no DRC violation and met setup and hold
+at both corners. The three units with register-file macros did not route
+clean. The reference capture unit (two macros) ended with 583 violations, all
+on M4 (and one on V4) where wires reach the pins along one edge of a macro.
+The frame output (the macros of its stores) ended with 5,391 violations after
+four rounds, 4,288 of them on M4, and the router reported that they lie at
+pins, obstructions or supply wires that it cannot move. Extraction then
+refused the faulty layout, so the frame output has no timing figures, but its
+netlist had been written and was checked (section 4). Detailed routing of the
+deskew unit had not converged (1,881 violations at its sixteenth iteration,
+after 13 minutes) when it was stopped. This is the fault of the default build
+in a smaller form. The likely cures are room around the macro pins (a wider
+halo or routing blockage) and a supply grid that keeps its straps off the
+macro pin edges, and they were not tried.
+
+The register block alone has 4,783 ports, more than every second track of its
+die edge can take, so its pins may use every track (``PLACE_PINS_ARGS``). That
+setting applies to that unit only.
 
 4. Equivalence Check
 ====================
@@ -208,8 +212,6 @@ checker. The whole default build was tried only as its synthesized netlist
 has no routed netlist. The following table gives the results, as
 ``make lec`` measured them.
 
-.. lec start
-
 ========================== ============ ========== ============================
 Netlist                    Cells        Wall (s)   Result
 ========================== ============ ========== ============================
@@ -224,12 +226,12 @@ Netlist                    Cells        Wall (s)   Result
 ``mtsu_stamp``             23,231       22         equivalent
 ``mtsu_tod``               14,675       12         equivalent
 ``mtsu_frame_out``         -            -          not run
-``mtsu_regs``              -            -          not run
+``mtsu_regs``              27,432       61         equivalent
 ``mtsu_ref_capture``       14,067       43         equivalent
 ``mtsu_servo``             10,270       55         equivalent
+``mtsu_deskew``, synthesis 31,304       88         equivalent
 ========================== ============ ========== ============================
 
-.. lec end
 
 5. Not Run and Misses
 =====================
@@ -249,6 +251,12 @@ Layout of the fixed RTL            Not run. The tracker and register-port
 Routing of the default build       Missed. Detailed routing stopped at the
                                    sixth iteration with 7,764 violations
                                    (section 2.2).
+Routing of the units with macros   Missed. Reference capture 583, frame
+                                   output 5,391 and deskew (unfinished)
+                                   1,881 violations (section 3).
+Equivalence of the routed deskew   Not run, because its routing did not
+                                   finish. Its synthesized netlist was
+                                   proven instead.
 Timing of the routed default build Not measured. Figures exist up to the
                                    repair of the global route only.
 Reduced build                      Not run. The default build was taken
