@@ -20,8 +20,8 @@ The following table gives the settings that apply to every layout.
 Setting                   Value
 ========================= ====================================================
 Platform                  ASAP7, RVT cells, NLDM libraries
-Corners                   WC (SS, 0.63 V, 100 C) for setup repair, WC and BC
-                          (FF, 0.77 V, 25 C) for every timing report
+Corners                   WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C),
+                          WC as the default corner
 Core clock ``clk``        1739 ps (575 MHz)
 Lane clocks               2482 ps (402.83 MHz), one per lane clock bit
 Port delays               -max half and -min a fifth of the period, on every
@@ -242,12 +242,13 @@ with its reason.
 ================================== ============================================
 Check                              Status
 ================================== ============================================
-Layout of the fixed RTL            Not run. The tracker and register-port
-                                   fixes and the bounds on the Gray-coded
-                                   crossings arrived after the layout of
-                                   section 2 had reached detailed routing.
-                                   Only ``make synth`` was run on them
-                                   (section 2.4).
+Layout of the fixed RTL            Not run for the default build. The
+                                   tracker and register-port fixes and the
+                                   bounds on the Gray-coded crossings
+                                   arrived while the layout of section 2 was
+                                   routing. Only ``make synth`` was run on
+                                   the whole (section 2.4). The units of
+                                   section 3 are on the fixed RTL.
 Routing of the default build       Missed. Detailed routing stopped at the
                                    sixth iteration with 7,764 violations
                                    (section 2.2).
@@ -269,6 +270,7 @@ Equivalence of the top level       Not run. ``mtsu_top`` and ``mtsu_port``
                                    hold the wiring between the units and
                                    some logic of their own, which no unit
                                    contains.
-GDS merge and KLayout DRC          Run by the flow for each unit (the merge
-                                   only). The KLayout rule deck was not run.
+GDS merge and KLayout DRC          The merge was run by the flow for each
+                                   unit that finished. The KLayout rule deck
+                                   was not run.
 ================================== ============================================
