@@ -43,7 +43,9 @@ for job in "$@"; do
   IFS=: read -r top variant params <<< "$job"
   run_dir=$lec_root/$variant
   netlist=$pnr_root/results/asap7/$top/$variant/6_final.v
-  stages=$(ls -d "$synth_root"/*/"$top"/stages 2>/dev/null | head -n 1)
+  # the stages of the same build, then of any build of the top
+  stages=$synth_root/$variant/$top/stages
+  [ -d "$stages" ] || stages=$(ls -d "$synth_root"/*/"$top"/stages 2>/dev/null | head -n 1)
 
   rm -rf "$run_dir"
   mkdir -p "$run_dir/in"

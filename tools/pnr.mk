@@ -15,7 +15,10 @@ LEC_DIR    := build/lec
 # the whole default build, then each unit alone for the equivalence check
 PNR_JOBS   := $(PNR_TOP):full $(foreach u,$(PNR_UNITS),$(u):$(u))
 
-.PHONY: pnr pnr-layout pnr-report lec
+.PHONY: pnr pnr-layout pnr-report lec pnr-reduced
+
+# reduced build of synth-reduced, laid out and checked on its own
+PNR_REDUCED_JOB := $(PNR_TOP):reduced:$(SYNTH_REDUCED)
 
 pnr: synth
 	$(MAKE) --no-print-directory synth-units SYNTH_UNITS="$(PNR_UNITS)"
@@ -39,3 +42,9 @@ pnr-report:
 # each routed netlist against its source
 lec:
 	bash tools/lec.sh $(LEC_DIR) $(PNR_DIR) $(SYNTH_DIR) $(PNR_JOBS)
+
+pnr-reduced:
+	PNR_CORES=$(PNR_CORES) bash tools/pnr.sh $(PNR_DIR) reduced $(PNR_TOP) \
+	  $(SYNTH_DIR)/reduced/$(PNR_TOP)/$(PNR_TOP).v $(PNR_CONFIG)
+	python3 syn/layout/signoff_table.py $(PNR_DIR) $(PNR_TOP):reduced
+	bash tools/lec.sh $(LEC_DIR) $(PNR_DIR) $(SYNTH_DIR) $(PNR_REDUCED_JOB)

@@ -40,7 +40,15 @@ foreach word $sources {
 
 # The RAM wrapper instantiates the register-file macros, which link to their
 # Liberty cells.
-read_rtl -top $top -boxes_by_parameters {*}$read_words
+# top parameters of a reduced build, as NAME=VALUE pairs joined by commas
+set parameter_words {}
+if {[info exists env(SYNTH_PARAMS)] && $env(SYNTH_PARAMS) ne ""} {
+  foreach pair [split $env(SYNTH_PARAMS) ,] {
+    lappend parameter_words -parameter $pair
+  }
+}
+
+read_rtl -top $top -boxes_by_parameters {*}$parameter_words {*}$read_words
 set_thread_count $threads
 read_sdc $sdc_file
 
