@@ -27,7 +27,9 @@ Lane clocks               2482 ps (402.83 MHz), one per lane clock bit
 Port delays               -max half and -min a fifth of the period, on every
                           port but the clocks, resets and ``pps_in``
 Macros                    ``fakeregfile_32x46``, ``_64x64``, ``_128x64`` by
-                          LEF and Liberty, one Liberty file at both corners
+                          LEF and Liberty, one Liberty file at both corners,
+                          ``_128x64`` with its supply rails moved off its
+                          pins (section 3.2)
 Macro halo                2 um by 2 um
 Core utilization          45 %
 Placement density         0.60
@@ -101,8 +103,9 @@ and 8,830 after the fifth). Of the 15,528 entries in the router's interim
 report, 13,934 are spacing faults to fixed shapes on M4, and they lie along
 the edges of the register-file macros (for example at x = 141.17 um to
 141.23 um, the left edge of a ``fakeregfile_128x64`` placed at
-x = 141.183 um). The cause was not analysed further. The units with macros
-show the same fault (section 3).
+x = 141.183 um). This is the fault of the platform abstract that section 3.2
+describes. The default build was not laid out again with the corrected
+abstract, so its routing is still unproven.
 
 2.3 Run Time
 ------------
@@ -148,6 +151,9 @@ Hold, fast corner (ps)          +3               +3
 3. Units
 ========
 
+3.1 Results
+-----------
+
 Each unit of ``make synth-units``, and the marker round timer of the port,
 is also laid out alone from the same settings and constraints, because the
 equivalence check of the whole netlist does not finish (section 4). These
@@ -158,42 +164,86 @@ following table lists them, as ``make pnr-layout`` and ``make pnr-report``
 measured them. Cells exclude tap and fill cells, a second figure counts the
 macros, and the slacks are the worst of each corner on the extracted layout.
 
-====================== ========== ====== ============= ===== ============= ============= ============
-Unit                   Cells      Util.  Routed nets   DRC   WC setup/hold BC setup/hold Wall
-                                  (%)                        (ps)          (ps)          (min)
-====================== ========== ====== ============= ===== ============= ============= ============
-``mtsu_lane_rx``       9,008      47.5   8977/8977     0     +554/+47      +727/+20      6.0
-``mtsu_marker_lock``   3,429      52.8   4022/4022     0     +358/+45      +618/+18      4.2
-``mtsu_marker_round``  57         52.8   61/61         0     +661/+82      +771/+38      4.3
-``mtsu_deskew``        -          -      -             1,881 -             -             stopped
-``mtsu_pcs_decode``    7,196      49.7   7538/7538     0     +458/+54      +684/+23      6.0
-``mtsu_lane_tracker``  7,801      47.3   8779/8779     0     +286/+56      +607/+23      4.2
-``mtsu_stamp``         23,231     48.5   24985/24985   0     +270/+38      +677/+13      5.1
-``mtsu_tod``           14,675     47.6   15171/15171   0     +191/+52      +698/+21      4.4
-``mtsu_frame_out``     -          -      -             5,391 -             -             no report
-``mtsu_regs``          27,432     51.5   30518/30518   0     +108/+72      +483/+31      2.9
-``mtsu_ref_capture``   14,067 + 2 47.6   14991/14991   583   +241/+57      +632/+14      12.1
-``mtsu_servo``         10,270     48.8   11220/11220   0     +290/+58      +627/+25      11.2
-====================== ========== ====== ============= ===== ============= ============= ============
+====================== =========== ====== ============= ===== ============= ============= =====
+Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC setup/hold Wall
+                                   (%)                        (ps)          (ps)          (min)
+====================== =========== ====== ============= ===== ============= ============= =====
+``mtsu_lane_rx``       9,008       47.5   8977/8977     0     +554/+47      +727/+20      6.0
+``mtsu_marker_lock``   3,429       52.8   4022/4022     0     +358/+45      +618/+18      4.2
+``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      4.3
+``mtsu_deskew``        37,078 + 24 47.1   38654/38654   0     +406/+57      +622/+8       8.4
+``mtsu_pcs_decode``    7,196       49.7   7538/7538     0     +458/+54      +684/+23      6.0
+``mtsu_lane_tracker``  7,801       47.3   8779/8779     0     +286/+56      +607/+23      4.2
+``mtsu_stamp``         23,231      48.5   24985/24985   0     +270/+38      +677/+13      5.1
+``mtsu_tod``           14,675      47.6   15171/15171   0     +191/+52      +698/+21      4.4
+``mtsu_frame_out``     33,560 + 28 46.9   35078/35078   0     +407/+68      +626/+12      8.1
+``mtsu_regs``          27,432      51.5   30518/30518   0     +108/+72      +483/+31      2.9
+``mtsu_ref_capture``   14,067 + 2  47.6   14991/14991   0     +241/+57      +631/+14      3.8
+``mtsu_servo``         10,270      48.8   11220/11220   0     +290/+58      +627/+25      11.2
+====================== =========== ====== ============= ===== ============= ============= =====
 
-The units without macros routed with no DRC violation and met setup and hold
-at both corners. The three units with register-file macros did not route
-clean. The reference capture unit (two macros) ended with 583 violations, all
-on M4 (and one on V4) where wires reach the pins along one edge of a macro.
-The frame output (the macros of its stores) ended with 5,391 violations after
-four rounds, 4,288 of them on M4, and the router reported that they lie at
-pins, obstructions or supply wires that it cannot move. Extraction then
-refused the faulty layout, so the frame output has no timing figures, but its
-netlist had been written and was checked (section 4). Detailed routing of the
-deskew unit had not converged (1,881 violations at its sixteenth iteration,
-after 13 minutes) when it was stopped. This is the fault of the default build
-in a smaller form. The likely cures are room around the macro pins (a wider
-halo or routing blockage) and a supply grid that keeps its straps off the
-macro pin edges, and they were not tried.
+Every unit routed with no DRC violation and met setup and hold at both
+corners. The three units with register-file macros (reference capture, frame
+output and deskew) were routed with the corrected abstract of section 3.2, on
+netlists synthesized again from the RTL of this revision. The netlist of the
+reference capture unit did not change. The other units keep their earlier
+layouts.
 
 The register block alone has 4,783 ports, more than every second track of its
 die edge can take, so its pins may use every track (``PLACE_PINS_ARGS``). That
 setting applies to that unit only.
+
+3.2 Routing at the Register-File Macros
+---------------------------------------
+
+With the platform abstract, the units that contain ``fakeregfile_128x64``
+(the only macro that synthesis used) did not route clean. Of the 583 faults
+of the reference capture unit, 582 lay on M4 between a wire on a macro signal
+pin and a supply rail of the same macro, 28 nm to 48 nm inside the pin edge,
+and one was a V4 cut spacing fault at the same pins. The
+abstract draws its 210 signal pins as 24 nm squares on M4 at the pin edge,
+and its VDD and VSS rails on M4 from 48 nm inside that edge. The gap of 24 nm
+is less than the M4 corner spacing (40 nm), and a via on the pin takes M4 to
+28 nm from the edge, within 20 nm of a rail. Of the 210 pins, 105 lie within
+40 nm of a rail across the pin direction, so no route to them is free of a
+fault, whatever the placement or supply grid. In ``fakeregfile_32x46`` and
+``fakeregfile_64x64`` the rails start 96 nm from the pin edge.
+
+The other likely causes were checked on the same layout and ruled out. The
+macro placement puts the centre of every pin on an M4 track. The supply grid
+of the core has no M4 (rails on M1 and M2, straps on M5 and M6) and keeps a
+2 um halo round each macro, so none of the faulting shapes belongs to it. The
+pins are on M4 only, so routing layer limits cannot change their access. A
+different supply grid and layer limits were therefore not tried.
+
+The layout reads a copy of the ``fakeregfile_128x64`` abstract whose rails
+start and end 96 nm from the macro edges, as in the two smaller register
+files (``syn/layout/macro_abstract.py``, selected by ``MACRO_ABSTRACT`` in
+``syn/layout/config.mk``). Nothing else of the abstract changes. The macro
+has no layout of its own (its GDS cell is empty), so the abstract is its only
+physical view. The rails of a real register file must keep at least this
+distance from its pins. The following table gives each attempt, as
+``make pnr-layout`` and ``make pnr-report`` measured it. The reference
+capture netlist was the same in all three of its runs.
+
+==================== ========== ========= ====== ==============================
+Unit                 Abstract   Halo (um) DRC    Detailed route
+==================== ========== ========= ====== ==============================
+``mtsu_ref_capture`` platform   2         583    ended, run of 12.1 min
+``mtsu_ref_capture`` platform   6         287    7 rounds, no convergence
+``mtsu_ref_capture`` corrected  2         0      18 s, run of 3.8 min
+``mtsu_frame_out``   platform   2         5,391  4 rounds, no convergence
+``mtsu_frame_out``   corrected  2         0      6 rounds in 51 s
+``mtsu_deskew``      platform   2         1,881  stopped at round 16
+``mtsu_deskew``      corrected  2         0      6 rounds in 68 s
+==================== ========== ========= ====== ==============================
+
+The halo is the value of ``MACRO_PLACE_HALO``. The macro placer applies it on
+the pin edge of each macro and keeps 0.135 um on the other three. With the
+platform abstract, the wider halo halved the faults but left them at the pins
+next to a rail. With the corrected abstract, the frame output fell from 2,260
+faults after the first round to 0 after the sixth, and the deskew unit from
+2,803 to 0.
 
 4. Equivalence Check
 ====================
@@ -220,18 +270,21 @@ Netlist                    Cells        Wall (s)   Result
 ``mtsu_lane_rx``           9,008        16         equivalent
 ``mtsu_marker_lock``       3,429        14         equivalent
 ``mtsu_marker_round``      57           7          equivalent
-``mtsu_deskew``            -            -          not run
+``mtsu_deskew``            37,078       65         equivalent
 ``mtsu_pcs_decode``        7,196        23         equivalent
 ``mtsu_lane_tracker``      7,801        21         equivalent
 ``mtsu_stamp``             23,231       22         equivalent
 ``mtsu_tod``               14,675       12         equivalent
-``mtsu_frame_out``         -            -          not run
+``mtsu_frame_out``         33,560       74         equivalent
 ``mtsu_regs``              27,432       61         equivalent
-``mtsu_ref_capture``       14,067       43         equivalent
+``mtsu_ref_capture``       14,067       31         equivalent
 ``mtsu_servo``             10,270       55         equivalent
 ``mtsu_deskew``, synthesis 31,304       88         equivalent
 ========================== ============ ========== ============================
 
+The rows of the three units with macros are their routed netlists of
+section 3.2. The synthesized deskew netlist of the last row is that of the
+earlier RTL.
 
 5. Not Run and Misses
 =====================
@@ -251,18 +304,24 @@ Layout of the fixed RTL            Not run for the default build. The
                                    section 3 are on the fixed RTL.
 Routing of the default build       Missed. Detailed routing stopped at the
                                    sixth iteration with 7,764 violations
-                                   (section 2.2).
-Routing of the units with macros   Missed. Reference capture 583, frame
-                                   output 5,391 and deskew (unfinished)
-                                   1,881 violations (section 3).
-Equivalence of the routed deskew   Not run, because its routing did not
-                                   finish. Its synthesized netlist was
-                                   proven instead.
+                                   (section 2.2), with the platform abstract
+                                   of ``fakeregfile_128x64``. It was not
+                                   laid out again with the corrected one.
+Routing with the platform abstract Missed. With the platform abstract of
+                                   ``fakeregfile_128x64`` no unit that
+                                   contains it routes clean (287 violations
+                                   at best for reference capture), because
+                                   its supply rails sit 24 nm from its pins
+                                   (section 3.2). Every unit routes clean
+                                   with the corrected abstract, and that is
+                                   the layout that the figures describe.
 Timing of the routed default build Not measured. Figures exist up to the
                                    repair of the global route only.
-Reduced build                      Not run. The default build was taken
-                                   whole, and its routing did not converge
-                                   within the time that remained.
+Reduced build                      Not finished. The reduced build (one
+                                   port, deskew depth 16) was synthesized
+                                   (``make synth-reduced``, 205,121 cells,
+                                   38 macros), and its layout
+                                   (``make pnr-reduced``) did not finish.
 Equivalence of the default build   Undecided. The synthesized netlist against
                                    its source ran out of its 1,500 s budget
                                    (exit 2), and no routed netlist exists.
