@@ -11,8 +11,10 @@ global and detailed routing, fill and the final report. The settings are in
 ``syn/layout/config.mk`` and the constraints are those of synthesis
 (``syn/constraints.sdc``). ``make pnr`` synthesizes, lays out every netlist,
 prints the figures and runs the equivalence check. ``make pnr-layout``,
-``make pnr-report`` and ``make lec`` run these steps alone. The tools behind
-each target are listed in the tool flow document (``tools/``).
+``make pnr-report`` and ``make lec`` run these steps alone.
+``make synth-reduced`` and ``make pnr-reduced`` do the same for the reduced
+build (one port, deskew depth 16). The tools behind each target are listed in
+the tool flow document (``tools/``).
 
 The following table gives the settings that apply to every layout.
 
@@ -55,8 +57,8 @@ either delay.
 2.1 Build
 ---------
 
-The default build (two ports, deskew depth 64) is laid out whole, without a
-reduced build, from the netlist of ``make synth`` on the RTL before the
+The default build (two ports, deskew depth 64) was laid out whole from the
+netlist of ``make synth`` on the RTL before the
 tracker and register-port timing fixes and the bounds on the Gray-coded
 crossings. Detailed routing of this layout did not finish (section 2.2).
 The following table gives what the layout took up to global routing, as
@@ -147,6 +149,36 @@ Setup, layout estimate (ps)     +64              +72
 Setup, ideal clocks (ps)        -143             -84
 Hold, fast corner (ps)          +3               +3
 =============================== ================ ================
+
+2.5 Reduced Build
+-----------------
+
+The reduced build (one port, deskew depth 16) was synthesized from the RTL
+of this revision and laid out with the corrected abstract of section 3.2. It
+holds every unit and the top level, with one port instead of two. The
+following table gives its figures, as ``make synth-reduced`` and
+``make pnr-reduced`` measured them. The slacks are the worst of each corner
+on the extracted layout.
+
+=============================== ===============================================
+Figure                          Value
+=============================== ===============================================
+Netlist cells                   205,121 (``make synth-reduced``), 44,865 um2
+Layout cells                    227,055 and 38 register-file macros
+Cell area                       36,245 um2 (macros 10,674 um2)
+Die                             318.52 um by 318.52 um, utilization 46.9 %
+Routed nets                     233,429 of 233,429
+Router DRC violations           0 (13,179 after the first round, 0 after
+                                the seventh)
+Ports with both delays          817 of 817 (11 clock or false-path inputs)
+WC setup / hold (ps)            +148.4 / +31.1, total negative slack 0
+BC setup / hold (ps)            +556.1 / +6.5, total negative slack 0
+Wall time                       18.8 min on four cores (clock tree 5.9 min,
+                                detailed route 1.3 min)
+=============================== ===============================================
+
+The reduced build meets every layout figure of sign-off. The default build
+has about 1.8 times its cells and 106 macros, and was not laid out again.
 
 3. Units
 ========
@@ -301,7 +333,8 @@ Layout of the fixed RTL            Not run for the default build. The
                                    arrived while the layout of section 2 was
                                    routing. Only ``make synth`` was run on
                                    the whole (section 2.4). The units of
-                                   section 3 are on the fixed RTL.
+                                   section 3 and the reduced build of
+                                   section 2.5 are on the fixed RTL.
 Routing of the default build       Missed. Detailed routing stopped at the
                                    sixth iteration with 7,764 violations
                                    (section 2.2), with the platform abstract
@@ -317,11 +350,10 @@ Routing with the platform abstract Missed. With the platform abstract of
                                    the layout that the figures describe.
 Timing of the routed default build Not measured. Figures exist up to the
                                    repair of the global route only.
-Reduced build                      Not finished. The reduced build (one
-                                   port, deskew depth 16) was synthesized
-                                   (``make synth-reduced``, 205,121 cells,
-                                   38 macros), and its layout
-                                   (``make pnr-reduced``) did not finish.
+Reduced build                      Met. Routed with no violation, and
+                                   setup and hold met at both corners
+                                   (section 2.5), with the corrected
+                                   abstract.
 Equivalence of the default build   Undecided. The synthesized netlist against
                                    its source ran out of its 1,500 s budget
                                    (exit 2), and no routed netlist exists.
