@@ -300,6 +300,7 @@ Netlist                    Cells        Wall (s)   Result
 ========================== ============ ========== ============================
 ``mtsu_build``, synthesis  363,357      1,500      undecided (budget)
 ``mtsu_build``, routed     -            -          not run (no routed netlist)
+``mtsu_build``, reduced    227,055      167        equivalent
 ``mtsu_lane_rx``           9,008        16         equivalent
 ``mtsu_marker_lock``       3,429        14         equivalent
 ``mtsu_marker_round``      57           7          equivalent
@@ -315,8 +316,9 @@ Netlist                    Cells        Wall (s)   Result
 ``mtsu_deskew``, synthesis 31,304       88         equivalent
 ========================== ============ ========== ============================
 
-The rows of the three units with macros are their routed netlists of
-section 3.2. The synthesized deskew netlist of the last row is that of the
+The reduced build (section 2.5) was checked by ``make pnr-reduced`` with a
+600 s budget, against its source with the same top parameters. The rows of
+the three units with macros are their routed netlists of section 3.2. The synthesized deskew netlist of the last row is that of the
 earlier RTL.
 
 5. Not Run and Misses
