@@ -107,8 +107,9 @@ the edges of the register-file macros (for example at x = 141.17 um to
 141.23 um, the left edge of a ``fakeregfile_128x64`` placed at
 x = 141.183 um). Of the 7,764 violations of its last report, 7,653 lie
 within 0.12 um of the pin edge of a macro, 7,094 of them on M4. This is the
-fault of the platform abstract that section 3.2 describes. The default build was not laid out again with the corrected
-abstract, so its routing is still unproven.
+fault of the platform abstract that section 3.2 describes. The default build
+was not laid out again with the corrected abstract, so its routing is still
+unproven.
 
 2.3 Run Time
 ------------
