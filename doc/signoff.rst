@@ -354,17 +354,22 @@ Routing with the platform abstract Missed. With the platform abstract of
                                    the layout that the figures describe.
 Timing of the routed default build Not measured. Figures exist up to the
                                    repair of the global route only.
-Reduced build                      Met. Routed with no violation, and
-                                   setup and hold met at both corners
-                                   (section 2.5), with the corrected
-                                   abstract.
+Reduced build                      Met with the corrected abstract. Routed
+                                   with no violation, setup and hold met at
+                                   both corners (section 2.5), and the
+                                   routed netlist proven equivalent
+                                   (section 4). It stands in for the
+                                   default build only at one port and
+                                   deskew depth 16.
 Equivalence of the default build   Undecided. The synthesized netlist against
                                    its source ran out of its 1,500 s budget
                                    (exit 2), and no routed netlist exists.
-Equivalence of the top level       Not run. ``mtsu_top`` and ``mtsu_port``
-                                   hold the wiring between the units and
-                                   some logic of their own, which no unit
-                                   contains.
+Equivalence of the top level       Proven for the reduced build only.
+                                   ``mtsu_top`` and ``mtsu_port`` hold the
+                                   wiring between the units and some logic
+                                   of their own, which no unit contains, and
+                                   only the routed netlist of the reduced
+                                   build holds them (section 4).
 GDS merge and KLayout DRC          The merge was run by the flow for each
                                    unit that finished. The KLayout rule deck
                                    was not run.
