@@ -20,3 +20,6 @@ include tools/synth.mk
 
 # gate-level runs of the synthesized netlist
 include tools/gls.mk
+
+# layout and equivalence check, outside CI
+include tools/pnr.mk
