@@ -281,7 +281,8 @@ the time of day reaches the ticks after its new value again, each with a
 pulse of its own. Every tick that the time of day reaches after a step
 gives exactly one pulse at its instant with its code, however soon after
 the step it falls. A tick reached while ``pps_out`` is still high from the
-previous tick gives no pulse. A pulse that ends on the edge on which the
+previous tick gives no pulse, and this holds too where a step backward
+makes the time of day reach the same tick again during its pulse. A pulse that ends on the edge on which the
 next tick's pulse rises is not still high, so ``pps_out`` stays high and the
 next pulse starts on that edge. A tick that falls within 200 core cycles
 after the release of the core reset may be skipped.
@@ -494,7 +495,8 @@ sample. Other samples are discarded, so the servo updates once per
 interval. G is half of REF_PERIOD with the PPS source and one eighth of
 SERVO_INTERVAL with the mailbox. SERVO_INTERVAL ranges from 10,000 ns to
 4,000,000,000 ns. With the PPS source it must be a whole multiple k of
-REF_PERIOD, and every k-th accepted pulse is used. A missing pulse moves
+REF_PERIOD, and every k-th accepted pulse is used. The update rule is not
+defined for other values. A missing pulse moves
 only the update that falls on it, to the next accepted pulse, and the
 updates after it stay on the grid. With the mailbox, an update takes the
 first sample at or after each boundary, or up to G before it, which absorbs
@@ -550,7 +552,9 @@ whenever the servo datapath is idle, holdover included, so a dead source can
 be replaced at once and the new source's next sample ends holdover. The
 holdover timer restarts in the cycle in which the servo takes a sample of
 the selected source, and when EN is set or SRC changes. A change of SRC also
-clears a step run in progress. When RATE_LIMIT is lowered, F and the
+clears a step run in progress, but a servo step already requested from the
+step logic is still issued. A sample that arrives in the cycle in which
+holdover would begin is taken, and the servo does not enter holdover. When RATE_LIMIT is lowered, F and the
 adjustment are clamped to the new limit at the next PI update or step, and
 until then the time-of-day counter's own clamp bounds the applied rate.
 
