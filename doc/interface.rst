@@ -553,8 +553,9 @@ be replaced at once and the new source's next sample ends holdover. The
 holdover timer restarts in the cycle in which the servo takes a sample of
 the selected source, and when EN is set or SRC changes. A change of SRC also
 clears a step run in progress, but a servo step already requested from the
-step logic is still issued. A sample that arrives in the cycle in which
-holdover would begin is taken, and the servo does not enter holdover. When RATE_LIMIT is lowered, F and the
+step logic is still issued. A sample that the servo takes in the cycle in
+which holdover begins is handled as the first sample after holdover, so
+HOLD_ENTER and HOLD_LEAVE are both raised. When RATE_LIMIT is lowered, F and the
 adjustment are clamped to the new limit at the next PI update or step, and
 until then the time-of-day counter's own clamp bounds the applied rate.
 
