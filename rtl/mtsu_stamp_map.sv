@@ -75,7 +75,6 @@ module mtsu_stamp_map
   logic [CYCLE_W-1:0] c_last_q;
   logic [   UI_W-1:0] ui1_q;
   logic [   UI_W-1:0] ui2_q;
-  logic [   UI_W-1:0] ui3_q;
 
   always_ff @(posedge clk) begin
     tag_q    <= in_tag;
@@ -100,11 +99,25 @@ module mtsu_stamp_map
   // Stage 3: magnitude
   // ==========================================================================
 
-  logic [N_W-1:0] mag_q;
+  logic [N_W-1:0] mag;
+
+  // One copy of each operand per segment of the other, kept apart so that
+  // synthesis does not merge them back into registers whose bits each drive
+  // up to six products.
+  (* keep *)
+  logic [UI_SEGS-1:0][N_W-1:0] mag_q;
+  (* keep *)
+  logic [MAG_SEGS-1:0][UI_W-1:0] ui3_q;
+
+  assign mag = count_q[N_W-1] ? N_W'(0) - count_q : count_q;
 
   always_ff @(posedge clk) begin
-    mag_q <= count_q[N_W-1] ? N_W'(0) - count_q : count_q;
-    ui3_q <= ui2_q;
+    for (int u = 0; u < UI_SEGS; u++) begin
+      mag_q[u] <= mag;
+    end
+    for (int m = 0; m < MAG_SEGS; m++) begin
+      ui3_q[m] <= ui2_q;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -123,7 +136,7 @@ module mtsu_stamp_map
   always_ff @(posedge clk) begin
     for (int m = 0; m < MAG_SEGS; m++) begin
       for (int u = 0; u < UI_SEGS; u++) begin
-        pp_q[m][u] <= PP_W'(mag_q[m*MAG_SEG+:MAG_SEG]) * PP_W'(ui3_q[u*UI_SEG+:UI_SEG]);
+        pp_q[m][u] <= PP_W'(mag_q[u][m*MAG_SEG+:MAG_SEG]) * PP_W'(ui3_q[m][u*UI_SEG+:UI_SEG]);
       end
     end
   end
