@@ -287,9 +287,14 @@ module mtsu_lane_tracker
   phase_t               ph4_q;
   logic                 run4_q;
   logic   [CYCLE_W-1:0] cnt4_q;
-  logic   [  SEG_W-1:0] elo4_q;
   logic   [   UI_W-1:0] ui4_q;
   logic                 acq4_q;
+
+  // The delayed time-base segment is equal in every lane of a port. The
+  // keep stops synthesis from merging it across the trackers, which left one
+  // register driving the edge-time adders of all four lanes.
+  (* keep *)
+  logic   [  SEG_W-1:0] elo4_q;
 
   phase_t               err5_q;
   logic                 run5_q;
