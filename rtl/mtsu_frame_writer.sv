@@ -148,6 +148,8 @@ module mtsu_frame_writer
   logic                   seg_cancel_q;
   logic                   seg_sof_q;
   logic  [     NUM_W-1:0] seg_num_q;
+  logic  [BEAT_LANES-1:0] seg_cand0_q;
+  logic  [BEAT_LANES-1:0] seg_cand1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,9 +162,19 @@ module mtsu_frame_writer
       seg_cancel_q    <= 1'b0;
       seg_sof_q       <= 1'b0;
       seg_num_q       <= '0;
+      seg_cand0_q     <= '0;
+      seg_cand1_q     <= '0;
     end else begin
       seg_valid_q <= in_valid;
       if (in_valid) begin
+        // The beat candidates are formed here for every fill level, so that
+        // the beat decision only selects one by the fill. This keeps the
+        // lane count add off the drop and occupancy paths.
+        for (int f = 0; f < BEAT_LANES; f++) begin
+          seg_cand0_q[f] <= (LCNT_W'(f) + old_lanes >= LCNT_W'(BEAT_LANES))
+                         || (in.eof && (LCNT_W'(f) + old_lanes != '0));
+          seg_cand1_q[f] <= in.eof && (LCNT_W'(f) + old_lanes > LCNT_W'(BEAT_LANES));
+        end
         seg_old_lanes_q <= old_lanes;
         seg_new_lanes_q <= new_lanes;
         seg_old_bytes_q <= old_bytes;
@@ -199,6 +211,18 @@ module mtsu_frame_writer
   logic         [  BUF_ADDR_W-1:0] alloc_q;
   logic         [      FILL_W-1:0] used_q;
   logic         [     DUSED_W-1:0] desc_used_q;
+
+  // Copy of the fill for the beat decision, kept apart from the one that
+  // steers the lane window, whose fan-out of about 250 would otherwise sit on
+  // the drop and occupancy paths.
+  (* keep *)
+  logic         [             1:0] fill_sel_q;
+
+  // beats left before the limit, decoded
+  logic                            left_some_q;
+  logic                            left_pair_q;
+  logic         [     BEATS_W-1:0] left_next;
+  logic         [     BEATS_W-1:0] left_start;
 
   // write queue
   entry_t                          queue_q     [QUEUE_DEPTH];
@@ -260,10 +284,10 @@ module mtsu_frame_writer
 
   assign is_open = seg_valid_q && (state_q == FR_OPEN);
   assign ending = seg_valid_q && seg_eof_q && (state_q != FR_IDLE);
-  assign cand0 = is_open && ((total >= LCNT_W'(BEAT_LANES)) || (seg_eof_q && (total != '0)));
-  assign cand1 = is_open && seg_eof_q && (total > LCNT_W'(BEAT_LANES));
-  assign keep0 = cand0 && (left_q != '0);
-  assign keep1 = cand1 && (left_q[BEATS_W-1:1] != '0);
+  assign cand0 = is_open && seg_cand0_q[fill_sel_q];
+  assign cand1 = is_open && seg_cand1_q[fill_sel_q];
+  assign keep0 = cand0 && left_some_q;
+  assign keep1 = cand1 && left_pair_q;
   assign need = 2'(keep0) + 2'(keep1);
 
   // length saturates once the frame runs past its limit
@@ -363,17 +387,26 @@ module mtsu_frame_writer
   logic [        1:0] pushed_beats;
 
   assign max_eff      = (max_len < MIN_MAX_LEN) ? MIN_MAX_LEN : max_len;
+  assign left_next    = left_q - BEATS_W'(need);
+  assign left_start   = BEATS_W'(({1'b0, max_eff} + (LEN_W + 1)'(31)) >> 5);
   assign pop          = (qcount_q != '0);
   assign pushed_beats = (push_cnt == 2'd2) ? 2'd2 : 2'(entry0.we && (push_cnt != 2'd0));
 
   // The occupancy is formed for every outcome from registers alone, and the
-  // drop decision only selects one, to keep it off the carry chains.
+  // drop decision only selects one, to keep it off the carry chains. The
+  // outcomes are kept, because synthesis otherwise shares one adder among
+  // them and places the decision on its operand.
   logic               rewind;
   logic [        2:0] used_step;
+  (* keep *)
   logic [ FILL_W-1:0] used_less;
+  (* keep *)
   logic [ FILL_W-1:0] used_plus;
+  (* keep *)
   logic [ FILL_W-1:0] used_plus2;
+  (* keep *)
   logic [ FILL_W-1:0] used_back;
+  (* keep *)
   logic [ FILL_W-1:0] used_back_less;
   logic [DUSED_W-1:0] desc_used_less;
   logic [DUSED_W-1:0] desc_used_plus;
@@ -414,10 +447,13 @@ module mtsu_frame_writer
     if (!rst_n) begin
       state_q     <= FR_IDLE;
       fill_q      <= '0;
+      fill_sel_q  <= '0;
       len_q       <= '0;
       over_q      <= 1'b0;
       beats_q     <= '0;
       left_q      <= '0;
+      left_some_q <= 1'b0;
+      left_pair_q <= 1'b0;
       max_q       <= '0;
       first_q     <= '0;
       num_q       <= '0;
@@ -438,20 +474,26 @@ module mtsu_frame_writer
           state_q <= FR_DROP;
         end else if (is_open) begin
           fill_q  <= (total >= LCNT_W'(BEAT_LANES)) ? 2'(total - LCNT_W'(BEAT_LANES)) : 2'(total);
+          fill_sel_q <= (total >= LCNT_W'(BEAT_LANES)) ? 2'(total - LCNT_W'(BEAT_LANES)) : 2'(total);
           len_q   <= over_next ? len_q : len_sum;
           over_q  <= over_next;
           beats_q <= beats_next;
           left_q  <= left_q - BEATS_W'(need);
+          left_some_q <= left_next != '0;
+          left_pair_q <= left_next[BEATS_W-1:1] != '0;
         end
 
         if (seg_sof_q) begin
           state_q <= FR_OPEN;
           fill_q  <= 2'(seg_new_lanes_q);
+          fill_sel_q <= 2'(seg_new_lanes_q);
           len_q   <= (LEN_W + 1)'({seg_new_lanes_q, 3'b000});
           over_q  <= 1'b0;
           beats_q <= '0;
           max_q   <= max_eff;
           left_q  <= BEATS_W'(({1'b0, max_eff} + (LEN_W + 1)'(31)) >> 5);
+          left_some_q <= left_start != '0;
+          left_pair_q <= left_start[BEATS_W-1:1] != '0;
           first_q <= alloc_next;
           num_q   <= seg_num_q;
         end
@@ -593,6 +635,15 @@ module mtsu_frame_writer
   assert property (@(posedge clk) disable iff (!rst_n) buf_release |-> used_q != '0);
   a_desc_release_owed :
   assert property (@(posedge clk) disable iff (!rst_n) desc_release |-> desc_used_q != '0);
+  a_fill_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_sel_q == fill_q);
+  a_left_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    left_some_q == (left_q != '0) && left_pair_q == (left_q[BEATS_W-1:1] != '0));
+  a_beat_candidates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    is_open |-> cand0 == ((total >= LCNT_W'(BEAT_LANES)) || (seg_eof_q && (total != '0)))
+             && cand1 == (seg_eof_q && (total > LCNT_W'(BEAT_LANES))));
   a_sof_while_open :
   assert property (@(posedge clk) disable iff (!rst_n)
     seg_valid_q && seg_sof_q && !seg_eof_q |-> state_q == FR_IDLE);
