@@ -1012,9 +1012,13 @@ The unit alone has been synthesized at the slow corner
 (``make synth-units``), with 7,028 cells in 1,291 um^2. Under ideal clocks
 with wire loads by fan-out it meets the clock by 133 ps (+214 ps by the
 layout estimate), and hold at the fast corner by 31 ps. In the whole design
-(``make synth``) the worst tracker path meets the clock by 15 ps in the same
-view, on the increment select of the classification stage, and the layout
-estimate meets it on every tracker path.
+(``make synth``) the worst tracker path meets the clock by 21 ps in the same
+view, on the increment select of the classification stage.
+
+The delayed time-base segment that the edge time adds to is equal in the four
+trackers of a port. Its last register carries a keep attribute, because
+synthesis otherwise merges it across the trackers, and one register then
+drives the edge-time adders of every lane.
 
 4.6 Stamp calculator
 --------------------
@@ -1098,7 +1102,13 @@ always enter at once. Marker words are registered and queued (eight words),
 and their tags enter one per cycle in PCS lane order in every cycle without a
 start. The pipeline has eight stages: tracker sample, count n, magnitude,
 twelve partial products of 11 by 6 bits, two carry-save stages and the
-two-stage final add. The product is truncated to tb units.
+two-stage final add. The product is truncated to tb units. The magnitude is
+registered in six copies, one for each unit-interval segment, and the unit
+interval in two, one for each magnitude segment. The copies carry a keep
+attribute, because synthesis otherwise merges them into one register whose
+bits each drive six products. In the whole design (``make synth``) the
+partial products still miss the clock by up to 15 ps under ideal clocks, on
+the top bits of an 11 by 6 product.
 
 4.6.3 Offset sets
 ~~~~~~~~~~~~~~~~~
@@ -1276,6 +1286,15 @@ The frame buffer is a ring of ``CFG.frame_words`` words of 256 data bits and
 a beat enters the queue. The reader releases a word when it issues the read
 of that word. The buffer and descriptor occupancies are formed for every
 outcome of a word from registers, and the drop decision only selects one.
+The buffer outcomes carry a keep attribute, because synthesis otherwise
+shares one adder among them and places the decision on its operand.
+
+The beat decision starts from registers as well. The segment register holds
+the beat candidates of its word for each of the four fill levels, and a copy
+of the fill register selects them. The copy carries a keep attribute and
+drives only this select, because the fill register itself steers the lane
+window with a fan-out of about 250. Whether one and two more beats fit under
+the frame's limit is also held in registers beside the beat count.
 
 4.7.3 Drops, truncation and cancels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1439,7 +1458,9 @@ by 252 ps or more, and the layout estimate of synthesis gives +33 ps. The
 worst path of the unit alone starts at the decoder word input, which the
 unit constraints take to arrive half a cycle late, and misses by 66 ps. In
 the whole design that input leaves a register of the decoder, and the worst
-path of the frame output meets the clock by 187 ps. Layout has not been run.
+path of the frame output meets the clock by 27 ps (``make synth``), on the
+descriptor prefetch of the reader. Every writer path meets it by more than
+33 ps. Layout has not been run.
 
 4.8 Time-of-day counter
 -----------------------
