@@ -535,7 +535,11 @@ module mtsu_tod
   logic [SHALF_W-1:SQTR_W]             off_s5_q;
   logic [     SHALF_W-1:0]             s6_sum_q;
   logic [     SHALF_W-1:0]             s6_sum_one_q;
-  logic [     SHALF_W-1:0]             off_s5_hi_q;
+  logic [        SQTR_W:0]             u5_lo_q;
+  logic [      SQTR_W-1:0]             u5_hi_q;
+  logic [      SQTR_W-1:0]             u5_hi_one_q;
+  logic [     SHALF_W-1:0]             off_s4_hi_q;
+  logic [        SQTR_W:0]             u5_lo_one;
   logic [        SQTR_W:0]             n5_lo;
   logic                                n5_lo_cy;
   logic [         NSH_W:0]             n4_hi;
@@ -547,6 +551,8 @@ module mtsu_tod
   // The low quarter of the seconds is added a stage early, so the late
   // nanosecond carry only meets short chains.
   assign off_s4 = nrm_new_q[3] ? off_sec_q[SHALF_W-1:0] : old_sec_q[SHALF_W-1:0];
+
+  assign u5_lo_one = {1'b0, u5_lo_q[SQTR_W-1:0]} + 1'b1;
 
   assign n5_lo = {1'b0, s5_lo_q[SQTR_W-1:0]} + (SQTR_W + 1)'(n4_cy_q);
   assign n5_lo_cy = s5_lo_q[SQTR_W] || n5_lo[SQTR_W];
@@ -571,7 +577,10 @@ module mtsu_tod
       n6_sec_q     <= '0;
       s5_lo_q      <= '0;
       off_s5_q     <= '0;
-      off_s5_hi_q  <= '0;
+      off_s4_hi_q  <= '0;
+      u5_lo_q      <= '0;
+      u5_hi_q      <= '0;
+      u5_hi_one_q  <= '0;
       s6_sum_q     <= '0;
       s6_sum_one_q <= '0;
     end else begin
@@ -602,13 +611,19 @@ module mtsu_tod
       // seconds plus offset and carry
       s5_lo_q <= {1'b0, nrm_sec_q[3][SQTR_W-1:0]} + {1'b0, off_s4[SQTR_W-1:0]};
       off_s5_q <= off_s4[SHALF_W-1:SQTR_W];
-      // The upper half is summed for both carries a stage early, and the
-      // carry of the lower half only selects. Its offset is chosen a stage
-      // earlier still, which gives the same copy because an apply moves
-      // every sample in flight to the old copy.
-      off_s5_hi_q <= nrm_new_q[3] ? off_sec_q[SEC_W-1:SHALF_W] : old_sec_q[SEC_W-1:SHALF_W];
-      s6_sum_q <= nrm_sec_q[4][SEC_W-1:SHALF_W] + off_s5_hi_q;
-      s6_sum_one_q <= nrm_sec_q[4][SEC_W-1:SHALF_W] + off_s5_hi_q + 1'b1;
+      // The upper half is summed by quarters two stages early, and the
+      // carries below only select. Its offset is chosen a stage earlier
+      // still. That gives the same copy because an apply moves every sample
+      // in flight to the old copy, and two applies are more than GAP_CYCLES
+      // apart.
+      off_s4_hi_q <= nrm_new_q[2] ? off_sec_q[SEC_W-1:SHALF_W] : old_sec_q[SEC_W-1:SHALF_W];
+      u5_lo_q <= {1'b0, nrm_sec_q[3][SHALF_W+SQTR_W-1:SHALF_W]} + {1'b0, off_s4_hi_q[SQTR_W-1:0]};
+      u5_hi_q <= nrm_sec_q[3][SEC_W-1:SHALF_W+SQTR_W] + off_s4_hi_q[SHALF_W-1:SQTR_W];
+      u5_hi_one_q <= nrm_sec_q[3][SEC_W-1:SHALF_W+SQTR_W] + off_s4_hi_q[SHALF_W-1:SQTR_W] + 1'b1;
+      s6_sum_q <= {u5_lo_q[SQTR_W] ? u5_hi_one_q : u5_hi_q, u5_lo_q[SQTR_W-1:0]};
+      s6_sum_one_q <= {
+        (u5_lo_q[SQTR_W] || u5_lo_one[SQTR_W]) ? u5_hi_one_q : u5_hi_q, u5_lo_one[SQTR_W-1:0]
+      };
       n5_ns_q <= n4_ns_q;
       n5_sec_q <= {
         {1'b0, nrm_sec_q[4][SHALF_W-1:SQTR_W]} + {1'b0, off_s5_q} + (SHALF_W - SQTR_W + 1)'(n5_lo_cy),
@@ -686,7 +701,9 @@ module mtsu_tod
 
   // bits the published bus does not carry
   logic unused_bits;
-  assign unused_bits = ^{f1_q[FHI_W-FRAC_W-1:0], rhi_q[RATE_W-FLO_W-1:RATE_W-FLO_W-1], cs0_q};
+  assign unused_bits = ^{
+    f1_q[FHI_W-FRAC_W-1:0], rhi_q[RATE_W-FLO_W-1:RATE_W-FLO_W-1], cs0_q, nrm_sec_q[4][SEC_W-1:SHALF_W]
+  };
 
   // ==========================================================================
   // Assertions

@@ -211,8 +211,12 @@ module mtsu_tod_pps
   logic              armed_q;
   logic              take_step;
   logic [ELAP_W-1:0] moved;
-  logic [ELAP_W-1:0] wrapped;
-  logic              use_wrapped;
+  logic [  NS_W-1:0] moved_inc;
+  logic [  NS_W-1:0] wrap_down;
+  logic [  NS_W-1:0] wrap_up;
+  logic              over_sec;
+  logic              below_zero;
+  logic [  NS_W-1:0] moved_ns;
   logic [    NS_W:0] part_sh;
   logic [ELAP_W-1:0] div_diff;
   logic [    LO_W:0] load_low_q;
@@ -220,11 +224,17 @@ module mtsu_tod_pps
   assign take_step = (state_q == PPS_ARMED) && !for_step_q && step_pend_q;
 
   // nanoseconds moved by the step, then back into the second
-  assign moved = add_split(ELAP_W'(snap_ns_q), step_add_q, step_neg_q);
-  assign wrapped = add_split(
-      ELAP_W'(moved_q), moved_neg_q ? ELAP_W'(NS_PER_SEC) : ~ELAP_W'(NS_PER_SEC), !moved_neg_q
-  );
-  assign use_wrapped = moved_neg_q ? moved_q[NS_W] : !wrapped[ELAP_W-1];
+  assign moved = add_split(ELAP_W'(snap_ns_q), step_add_q, 1'b0);
+
+  // The one that completes a negative step is added after the register,
+  // with the wraps. Every candidate adds a constant, so the sign only selects.
+  assign moved_inc = moved_q[NS_W-1:0] + 1'b1;
+  assign wrap_up = moved_q[NS_W-1:0] + NS_W'(NS_PER_SEC + 1);
+  assign wrap_down = moved_q[NS_W-1:0] - NS_W'(NS_PER_SEC);
+  assign over_sec = moved_q >= (NS_W + 1)'(NS_PER_SEC);
+  assign below_zero = moved_q[NS_W] && (moved_q[NS_W-1:0] != '1);
+  assign moved_ns    = moved_neg_q ? (below_zero ? wrap_up : moved_inc)
+                                   : (over_sec ? wrap_down : moved_q[NS_W-1:0]);
 
   // remainder step, and the tick after the sample
   assign part_sh = {part_q, shift_q[NS_W-1]};
@@ -289,8 +299,8 @@ module mtsu_tod_pps
         end
 
         PPS_MOVE: begin
-          shift_q <= (use_wrapped ? wrapped[NS_W-1:0] : moved_q[NS_W-1:0]) << 1;
-          part_q  <= NS_W'(use_wrapped ? wrapped[NS_W-1] : moved_q[NS_W-1]);
+          shift_q <= moved_ns << 1;
+          part_q  <= NS_W'(moved_ns[NS_W-1]);
           bit_q   <= DIV_W'(NS_W - 2);
           state_q <= PPS_DIV;
         end
@@ -394,29 +404,33 @@ module mtsu_tod_pps
   logic [DLY_CODE_W-1:0] code_q;
   logic [           3:0] code_bit_q;
   logic                  code_busy_q;
+  logic                  step_fits_q;
   logic [      DREM_W:0] code_diff;
   logic                  code_ge;
 
   // the rest of the interval is under 16 ns, so a wider shifted step never fits
   assign code_diff = {1'b0, div_rem_q} - {1'b0, step_sh_q[DREM_W-1:0]};
-  assign code_ge   = !code_diff[DREM_W] && (step_sh_q[REM_W-1:DREM_W] == '0);
+  assign code_ge   = !code_diff[DREM_W] && step_fits_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       div_rem_q   <= '0;
       step_sh_q   <= '0;
+      step_fits_q <= 1'b1;
       code_q      <= '0;
       code_bit_q  <= '0;
       code_busy_q <= 1'b0;
     end else if (fire) begin
       div_rem_q   <= rem_prev_q;
       step_sh_q   <= REM_W'(delay_step) << DLY_CODE_W;
+      step_fits_q <= (delay_step[15:DREM_W-DLY_CODE_W] == '0);
       code_q      <= '0;
       code_bit_q  <= 4'(DLY_CODE_W);
       code_busy_q <= 1'b1;
     end else if (code_busy_q) begin
-      step_sh_q  <= step_sh_q >> 1;
-      code_bit_q <= code_bit_q - 1'b1;
+      step_sh_q   <= step_sh_q >> 1;
+      step_fits_q <= (step_sh_q[REM_W-1:DREM_W+1] == '0);
+      code_bit_q  <= code_bit_q - 1'b1;
       if (code_bit_q == 4'(DLY_CODE_W)) begin
         if (code_ge) begin
           code_q      <= '1;
@@ -548,7 +562,7 @@ module mtsu_tod_pps
   // time-base bits outside the compared window, and the carry of the gap
   logic unused_bits;
   assign unused_bits = ^{
-    tb[TB_W-1:TB_FRAC_W+ELAP_W], tb[TB_FRAC_W-1:0], moved[ELAP_W-1:NS_W+1], wrapped[ELAP_W-2:NS_W],
+    tb[TB_W-1:TB_FRAC_W+ELAP_W], tb[TB_FRAC_W-1:0], moved[ELAP_W-1:NS_W+1],
     div_diff[ELAP_W-2:NS_W], ge, ge_prev
   };
 
@@ -564,6 +578,10 @@ module mtsu_tod_pps
 
   a_code_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rise_sr_q[RISE_AT] |-> !code_busy_q);
+
+  a_step_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_fits_q == (step_sh_q[REM_W-1:DREM_W] == '0));
 
   a_period_range :
   assert property (@(posedge clk) disable iff (!rst_n) period >= NS_W'(2));
@@ -593,7 +611,7 @@ module mtsu_tod_pps
   // the moved sample lies within one second either side of zero
   a_moved_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == PPS_MOVE |-> (use_wrapped ? wrapped[NS_W-1:0] : moved_q[NS_W-1:0]) < NS_PER_SEC);
+    state_q == PPS_MOVE |-> moved_ns < NS_PER_SEC);
 
   // the tick after the sample lies within one period of it
   a_load_range :
