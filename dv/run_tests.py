@@ -43,6 +43,13 @@ def read_known(path):
 # Test descriptions
 # ----------------------------------------------------------------------------
 
+# Unit tests that share a testbench and its C sources share one build.
+def unit_key(flist, args):
+    stems = [os.path.splitext(os.path.basename(arg))[0]
+             for arg in [flist] + [arg for arg in args if arg.endswith(".c")]]
+    return "_".join(stems)
+
+
 def unit_tests(path):
     tests = []
     for row in read_list(path):
@@ -56,7 +63,7 @@ def unit_tests(path):
             "params": [],
             "seed": seed,
             "plusargs": [arg for arg in row[4:] if not arg.endswith(".c")],
-            "key": name,
+            "key": unit_key(flist, row[4:]),
             "init": "2",
         })
     return tests
