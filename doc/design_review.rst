@@ -163,3 +163,104 @@ The following table lists the cases of the second reading of the fixed plan.
      - medium
      - Sample on both edges and let the TDC code select the sample.
      - ``pps_near_edge``, ``tb_ref_capture``
+
+4. Review of the landed block
+=============================
+
+The landed RTL and constraints were read against the specification in the
+same way. The following table lists the cases found and their fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 4.1
+     - With an update interval of four reference periods the servo used
+       every third pulse, because its gate opened three quarters of an
+       interval after the last used sample. The gains, set per interval,
+       were then off by a third.
+     - medium
+     - Updates follow a grid of boundaries one interval apart on the time
+       base, with a tolerance of half a reference period (PPS) or an eighth
+       of the interval (mailbox). A missing pulse moves only its own update.
+     - ``servo_grid``, ``servo_interval``, ``tb_servo``
+   * - 4.2
+     - A servo step shortly before a second boundary made the PPS output
+       skip that second, because the next tick was searched for only after
+       the step had landed.
+     - high
+     - Ticks are held on the time base as two grids, one for the offset in
+       force and one for the offset of a pending step, and a step is held
+       until its grid is found. Every tick that the stepped time reaches
+       gives one pulse, however soon after the step.
+     - ``pps_step``, ``tb_tod``
+   * - 4.3
+     - Reads of the deskew ring and reader, the frame writer, the flop FIFO
+       and marker lock could index past arrays whose size is not a power of
+       two. Control kept the index in range, but nothing in the logic did.
+     - low
+     - Index ranges are padded to a power of two.
+     - ``make elab`` prints no such warning, ``deskew_limit`` at depths 17
+       and 100
+   * - 4.4
+     - The constraints declared every lane clock asynchronous to the core
+       clock, so the bits of a Gray-coded lane cycle count or FIFO pointer
+       could arrive more than a core cycle apart after layout. The tracker
+       would flag the jumps and stamps would be lost.
+     - medium
+     - Every Gray-coded crossing has a maximum delay of one core period,
+       without clock latency, and a minimum of zero. The other crossing
+       paths stay false.
+     - ``make synth`` and ``make pnr`` timing reports
+
+The changes above were read again in the same way, which found the cases
+below. They are not fixed in this release of the RTL. Each has a directed
+unit case that fails and is listed with the known failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 4.5
+     - A step requested within about 20 cycles of the core reset release
+       waits for the first tick search, so it lands about 100 edges after
+       its request. STEP_CTRL.BUSY has cleared by then, and a second step
+       is taken from a sample before the first one, which leaves the PPS
+       output on the wrong phase until the next step.
+     - high
+     - None yet. BUSY must cover the whole time from request to landing.
+     - ``tod_second_step`` (fails)
+   * - 4.6
+     - A change of REF_PERIOD is used in the cycle in which it is written.
+       The next tick is the last tick plus the new period, not a multiple
+       of it, the two halves of that add can mix the old and new period,
+       and a change during a step's tick search puts the new grid on
+       neither period.
+     - medium
+     - None yet. The period must be taken at a tick and held through a
+       search.
+     - ``tod_period_change``, ``tod_period_change_step`` (both fail)
+   * - 4.7
+     - A change of PPS_WIDTH between a rise and the completion of its fall
+       target gives a pulse of neither width.
+     - low
+     - None yet. The width must be taken once at the rise.
+     - ``tod_width_change`` (fails)
+   * - 4.8
+     - A software step in the handshake cycle of a sample does not cancel
+       the step that the update of that sample decides, so the offset is
+       corrected twice.
+     - medium
+     - None yet.
+     - ``servo_step_at_sample`` (fails)
+
