@@ -84,6 +84,8 @@ module tb;
   longint                last_rise_tick;
   longint unsigned       reset_cycle;
   int                    n_fall;
+  bit                    case_mode;
+  bit                    pps_model_off;
 
   // the applied rate leads the published time base by RATE_LEAD cycles
   localparam int RATE_LEAD = 28;
@@ -211,7 +213,7 @@ module tb;
 
       // PPS at prev from the ticks in (prev, prev + rate] and the width
       // counted on the time base from the tick
-      if (prev_ok) begin
+      if (prev_ok && !pps_model_off) begin
         check_pps(prev, tod, prev_pps, prev_code);
       end
 
@@ -242,7 +244,7 @@ module tb;
     end else begin
       if (tod.epoch != epoch_seen) begin
         land_edge = edge_count - 1;
-        if (issue_open && land_edge - issue_edge != STEP_LATENCY) begin
+        if (issue_open && !case_mode && land_edge - issue_edge != STEP_LATENCY) begin
           fail($sformatf("step landed %0d edges after its request, expected %0d", land_edge - issue_edge,
                          STEP_LATENCY));
         end
@@ -352,6 +354,230 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+
+  // Steps in request order with the edge that sampled each, for a latency
+  // check that holds with two steps in flight
+  longint case_issue   [$];
+  longint case_latency [$];
+  longint case_edge;
+
+  // Rise grid: from ToD grid_from on, every rise must come on the last edge
+  // before a whole multiple of grid_period, and every such tick must rise.
+  bit     grid_on;
+  longint grid_period;
+  longint grid_from;
+  longint grid_next;
+  int     grid_rises;
+  longint rise_tod16;
+  longint rise_count;
+
+  // Pulse width on the time base, from the tick to the first instant at or
+  // after the fall edge's time base plus the rate
+  longint pulse_tick_tb16;
+  longint pulse_width16;
+  longint pulse_fall_count;
+
+  function automatic longint tod16(input tod_t t);
+    return tod_ns(t) * 65536 + longint'(t.frac);
+  endfunction
+
+  function automatic longint tb16(input tod_t t);
+    return longint'(t.tb);
+  endfunction
+
+  function automatic longint rate16();
+    return longint'(rate >> (RATE_FRAC_W - 16));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && case_mode) begin
+      if (step_valid) begin
+        case_issue.push_back(case_edge);
+      end
+      if (tod.epoch != epoch_seen && case_issue.size() != 0) begin
+        case_latency.push_back(case_edge - 1 - case_issue.pop_front());
+      end
+
+      // rise on the previous edge, with that edge's time of day
+      if (pps_out && !pps_seen) begin
+        longint tick;
+        longint remain;
+        rise_tod16 = tod16(tod);
+        rise_count++;
+        if (grid_on && rise_tod16 >= grid_from * 65536) begin
+          tick   = (tod_ns(tod) / grid_period + 1) * grid_period;
+          remain = tick * 65536 - rise_tod16;
+          if (remain > rate16() + 1) begin
+            fail($sformatf("PPS rose at ToD %0d.%09d, %0d ns past a whole multiple of the period %0d ns",
+                           tod.sec, tod.ns, tod_ns(tod) % grid_period, grid_period));
+          end else begin
+            grid_rises++;
+            if (tick >= grid_next) grid_next = tick + grid_period;
+          end
+        end
+        pulse_tick_tb16 = tb16(tod) + ((tod_ns(tod) / longint'(tod_cfg.period) + 1) * longint'(tod_cfg.period)) *
+            65536 - rise_tod16;
+      end
+      if (!pps_out && pps_seen) begin
+        pulse_width16 = tb16(tod) + rate16() - pulse_tick_tb16;
+        pulse_fall_count++;
+      end
+
+      // a tick of the grid passed with no rise
+      if (grid_on && tod_ns(tod) >= grid_from && tod16(tod) > grid_next * 65536 + 2 * rate16()) begin
+        fail($sformatf("no PPS rise for the tick at ToD %0d.%09d", grid_next / NS_SEC, grid_next % NS_SEC));
+        grid_next += grid_period;
+      end
+    end
+    case_edge++;
+  end
+
+  task automatic start_grid(input longint period, input longint from);
+    grid_period = period;
+    grid_from   = from;
+    grid_next   = (from / period + 1) * period;
+    grid_rises  = 0;
+    grid_on     = 1'b1;
+  endtask
+
+  task automatic case_release();
+    cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // one-cycle step request at the next edge, queued for the model
+  task automatic case_step(input longint ns);
+    step_valid = 1'b1;
+    step.neg   = 1'b0;
+    step.sec   = '0;
+    step.ns    = NS_W'(ns);
+    step_queue.push_back(ns);
+    @(negedge clk);
+    step_valid = 1'b0;
+  endtask
+
+  task automatic wait_tod(input longint target);
+    while (tod_ns(tod) < target) @(negedge clk);
+  endtask
+
+  task automatic wait_rise();
+    longint seen;
+    seen = rise_count;
+    while (rise_count == seen) @(negedge clk);
+  endtask
+
+  // A step in the fourth cycle after the release and a second one as soon
+  // as BUSY allows, 65 cycles after the first pulse.
+  task automatic case_second_step();
+    tod_cfg.period    = 30'd10_000;
+    tod_cfg.pps_width = 30'd1_000;
+    case_release();
+    pps_model_off = 1'b1;
+    repeat (3) @(negedge clk);
+    case_step(3_000);
+    repeat (63) @(negedge clk);
+    if (case_latency.size() == 0) begin
+      fail("first step not landed when BUSY clears, 64 cycles after its request");
+    end
+    @(negedge clk);
+    case_step(1_000);
+    cycles(400);
+
+    // BUSY clears 64 cycles after a pulse, and a read from then on sees the
+    // stepped time. The second step comes with no other step in progress.
+    if (case_latency.size() != 2) begin
+      fail($sformatf("%0d of 2 steps landed", case_latency.size()));
+    end else begin
+      if (case_latency[0] > 63) begin
+        fail($sformatf("first step landed %0d edges after its request, after BUSY cleared", case_latency[0]));
+      end
+      if (case_latency[1] != STEP_LATENCY) begin
+        fail($sformatf("second step landed %0d edges after its request, expected %0d", case_latency[1],
+                       STEP_LATENCY));
+      end
+    end
+    start_grid(longint'(tod_cfg.period), tod_ns(tod));
+    cycles(40_000);
+    if (grid_rises < 6) fail($sformatf("%0d PPS rises on the period grid", grid_rises));
+  endtask
+
+  // REF_PERIOD raised while the output runs, alone or during a step's
+  // search for its first tick. The new period applies at the next tick of
+  // the output, which may belong to either period.
+  task automatic case_period_change(input bit with_step);
+    longint apply_tod;
+    tod_cfg.period    = 30'd200_000;
+    tod_cfg.pps_width = 30'd1_000;
+    case_release();
+    pps_model_off = 1'b1;
+    if (with_step) begin
+      cycles(300);
+      case_step(3_000);
+      repeat (29) @(negedge clk);
+    end else begin
+      wait_tod(64'd1_000_250_000);
+    end
+    tod_cfg.period = 30'd500_000;
+    wait_rise();
+    apply_tod = rise_tod16 / 65536;
+    if ((apply_tod / 200_000 + 1) * 200_000 - apply_tod > 2 && (apply_tod / 500_000 + 1) * 500_000 - apply_tod > 2)
+        begin
+      fail($sformatf("first PPS rise after the change at ToD %0d.%09d, on neither period", apply_tod / NS_SEC,
+                     apply_tod % NS_SEC));
+    end
+    apply_tod += 2;
+    start_grid(500_000, apply_tod);
+    wait_tod((apply_tod / 500_000 + 1) * 500_000 + 2_000);
+    if (grid_rises < 1) fail($sformatf("%0d PPS rises on the new period grid", grid_rises));
+  endtask
+
+  // PPS_WIDTH lowered 24 ns before a tick, which puts the write between the
+  // two halves of the fall target's sum. The width applies at the next tick,
+  // so the pulse must last either width, whichever that tick takes.
+  task automatic case_width_change();
+    longint width16;
+    tod_cfg.period    = 30'd1_000_000;
+    tod_cfg.pps_width = 30'd100_000;
+    case_release();
+    pps_model_off = 1'b1;
+    wait_tod(64'd1_000_000_000 - 64'd24);
+    tod_cfg.pps_width = 30'd20;
+    while (pulse_fall_count == 0 && tod_ns(tod) < 64'd1_000_200_000) @(negedge clk);
+
+    // whole nanoseconds, as the time base is counted
+    width16 = pulse_width16;
+    if (pulse_fall_count == 0) begin
+      fail("pulse never fell");
+    end else if ((width16 < 100_000 * 65536 - 65536 || width16 > 100_000 * 65536 + rate16() + 65536)
+                 && (width16 < 20 * 65536 - 65536 || width16 > 20 * 65536 + rate16() + 65536)) begin
+      fail($sformatf("PPS pulse lasted %0d ns, expected 100000 or 20 ns", width16 / 65536));
+    end else begin
+      $display("pulse lasted %0d ns", width16 / 65536);
+    end
+    cycles(100);
+  endtask
+
+  task automatic run_case(input string name);
+    case_mode = 1'b1;
+    case (name)
+      "second_step":        case_second_step();
+      "period_change":      case_period_change(1'b0);
+      "period_change_step": case_period_change(1'b1);
+      "width_change":       case_width_change();
+      default:              fail($sformatf("unknown case %s", name));
+    endcase
+    if (step_queue.size() != 0) fail("a step was never applied");
+    if (n_fail != 0) begin
+      $fatal(1, "%0d checks failed", n_fail);
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -359,6 +585,7 @@ module tb;
     int                  seed;
     logic   [RATE_W-1:0] lim;
     longint              t_now;
+    string               case_name;
 
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -378,6 +605,9 @@ module tb;
     prev_code         = '0;
     ref_high          = 1'b0;
     n_fall            = 0;
+    if ($value$plusargs("case=%s", case_name)) begin
+      run_case(case_name);
+    end
     cycles(5);
     @(negedge clk);
     rst_n = 1'b1;
