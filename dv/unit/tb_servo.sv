@@ -1022,11 +1022,60 @@ module tb;
     enable(1'b0);
   endtask
 
+  // A software step in the cycle in which a PPS sample over the threshold is
+  // taken. The update completes and the step it decides is cancelled, so no
+  // step request may follow.
+  task automatic case_step_at_sample();
+    int n = 0;
+    int requests = 0;
+
+    $display("%0t software step in the handshake cycle of a sample", $realtime);
+    configure_loop(0, 10_000.0, 0.5, 0.2, 2, 3, 1000, 0, 4_000_000);
+    cfg.step_count = RUN_W'(1);
+    run_cycles(4);
+    enable(1'b1);
+    advance_to(last_tb[0] + 64'd10_000 * 65536);
+    pps_smp_valid = 1'b1;
+    pps_smp.offset = SOFS_W'(64'sd20_000 * 65536);
+    pps_smp.tb = TB_W'(tb_now());
+    last_tb[0] = tb_now();
+
+    // Raise the software step once ready shows, so both meet on one edge.
+    forever begin
+      #0.1;
+      if (pps_smp_ready === 1'b1 || n > 1000) break;
+      @(negedge clk);
+      n++;
+    end
+    if (n > 1000) begin
+      fail("PPS sample not taken within 1000 cycles");
+    end
+    sw_step = 1'b1;
+    @(negedge clk);
+    sw_step = 1'b0;
+    pps_smp_valid = 1'b0;
+
+    for (int i = 1; i <= UPDATE_WAIT; i++) begin
+      @(negedge clk);
+      if (step_req === 1'b1) begin
+        requests++;
+        if (requests == 1) begin
+          fail($sformatf({"servo step request of %s%0d ns %0d cycles after a software step ",
+                          "in the sample's handshake cycle"},
+                         step.neg ? "-" : "", longint'(step.sec) * 64'd1_000_000_000 + longint'(step.ns), i));
+        end
+      end
+    end
+    enable(1'b0);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
 
   initial begin
+    string case_name;
+
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -1054,6 +1103,20 @@ module tb;
     run_cycles(5);
     rst_n = 1'b1;
     run_cycles(5);
+
+    if ($value$plusargs("case=%s", case_name)) begin
+      if (case_name == "step_at_sample") begin
+        case_step_at_sample();
+      end else begin
+        fail($sformatf("unknown case %s", case_name));
+      end
+      if (errors != 0) begin
+        $display("TEST FAILED: %0d errors", errors);
+        $fatal(1, "servo unit test failed");
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
 
     scenario_min_interval();
     scenario_middle_interval(2);
