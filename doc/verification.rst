@@ -461,6 +461,44 @@ servo_grid             PPS at a 20 us period with SERVO_INTERVAL of k periods, k
                        (+GRID=mailbox)
 ====================== ================================================================ ==================================
 
+4.3 Directed unit cases
+-----------------------
+
+The time-of-day and servo unit testbenches also run single directed cases.
+The ``case`` plusarg selects one, and each has its own row in
+``dv/tests/unit.txt``. Without the plusarg both testbenches run their full
+sequences unchanged. A case stops on the cycle watchdog of its testbench if
+its own end is never reached. Expected values come from the interface
+specification and the register map, computed in the testbench. The cases
+below fail on the present design, so they are listed in
+``dv/tests/known_failures.txt`` with their reasons and do not fail CI. The
+following table lists them.
+
+====================== ================================================================ ==================================
+Test                   Stimulus and expected result                                     Known failure
+====================== ================================================================ ==================================
+tod_second_step        10,000 ns period, 1,000 ns width. A +3,000 ns step sampled on    The first step lands 101 edges
+                       the fourth edge after the reset release, and a +1,000 ns step    after its request, the second 72,
+                       65 cycles after the first, when BUSY has cleared. The first      and later pulses rise at
+                       step must have landed when BUSY clears, the second must land     ToD 3,000 ns past the multiples
+                       58 edges after its request, and every later pulse must rise on   of the period
+                       the last edge before a whole multiple of the period
+tod_period_change      REF_PERIOD raised from 200,000 to 500,000 ns at ToD 250,000 ns   No rise for the tick at
+                       past the second. The next rise may be on either period, and      500,000 ns past the second
+                       every tick after it must be a whole multiple of 500,000 ns
+tod_period_change_step As tod_period_change, with the change 30 cycles after a          The first rise after the change
+                       +3,000 ns step, while the step searches for its first tick       comes at 262,142 ns past the
+                                                                                        second, on neither period
+tod_width_change       1,000,000 ns period. PPS_WIDTH lowered from 100,000 to 20 ns     The pulse lasts 34,464 ns
+                       24 ns before a tick, 13 cycles before the rise. The width
+                       applies at the next tick, so the pulse must last one of the
+                       two widths
+servo_step_at_sample   PPS source, SERVO_STEP_COUNT 1, SERVO_STEP_THRESH 1,000 ns. A    A step request of -20,000 ns
+                       sample with an offset of +20,000 ns is taken in the cycle of a   follows
+                       software step. The update completes and its step is cancelled,
+                       so no servo step may be requested within 300 cycles
+====================== ================================================================ ==================================
+
 5. Cover points
 ===============
 
