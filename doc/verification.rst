@@ -468,7 +468,9 @@ The time-of-day and servo unit testbenches also run single directed cases.
 The ``case`` plusarg selects one, and each has its own row in
 ``dv/tests/unit.txt``. Without the plusarg both testbenches run their full
 sequences unchanged. A case stops on the cycle watchdog of its testbench if
-its own end is never reached. Expected values come from the interface
+its own end is never reached. A failing case still ends with ``$finish``, and
+the time-of-day rows raise Verilator's error limit, so every failed check is
+printed and the coverage data of the run is written. Expected values come from the interface
 specification and the register map, computed in the testbench. The cases
 below fail on the present design, so they are listed in
 ``dv/tests/known_failures.txt`` with their reasons and do not fail CI. The

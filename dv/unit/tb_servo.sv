@@ -1110,6 +1110,35 @@ module tb;
       end else begin
         fail($sformatf("unknown case %s", case_name));
       end
+
+      // A failing case ends with $finish, so its coverage data is still
+      // written.
+      if (errors != 0) begin
+        $display("TEST FAILED: %0d errors", errors);
+      end else begin
+        $display("TEST PASSED");
+      end
+      $finish;
+    end else begin
+      scenario_min_interval();
+      scenario_middle_interval(2);
+      scenario_middle_interval(15);
+      scenario_max_interval();
+      scenario_grid();
+      scenario_rounding();
+      scenario_holdover();
+      scenario_software_step();
+      scenario_reset_mid_loop();
+      scenario_random(150);
+
+      $display("updates: %0d step count, %0d step, %0d rejected, %0d PI", kinds[UPD_STEP_COUNT],
+               kinds[UPD_STEP], kinds[UPD_REJECT], kinds[UPD_PI]);
+      $display("clamped updates %0d, holdover entries %0d, exits %0d, steps checked %0d", clamps,
+               hold_enters, hold_leaves, steps_checked);
+      if (kinds[UPD_STEP] == 0 || kinds[UPD_REJECT] == 0 || kinds[UPD_PI] < 100 ||
+          kinds[UPD_STEP_COUNT] == 0 || clamps == 0 || hold_enters == 0 || hold_leaves == 0) begin
+        fail("a decision kind, clamp or holdover was never seen");
+      end
       if (errors != 0) begin
         $display("TEST FAILED: %0d errors", errors);
         $fatal(1, "servo unit test failed");
@@ -1117,32 +1146,6 @@ module tb;
       $display("TEST PASSED");
       $finish;
     end
-
-    scenario_min_interval();
-    scenario_middle_interval(2);
-    scenario_middle_interval(15);
-    scenario_max_interval();
-    scenario_grid();
-    scenario_rounding();
-    scenario_holdover();
-    scenario_software_step();
-    scenario_reset_mid_loop();
-    scenario_random(150);
-
-    $display("updates: %0d step count, %0d step, %0d rejected, %0d PI", kinds[UPD_STEP_COUNT],
-             kinds[UPD_STEP], kinds[UPD_REJECT], kinds[UPD_PI]);
-    $display("clamped updates %0d, holdover entries %0d, exits %0d, steps checked %0d", clamps,
-             hold_enters, hold_leaves, steps_checked);
-    if (kinds[UPD_STEP] == 0 || kinds[UPD_REJECT] == 0 || kinds[UPD_PI] < 100 ||
-        kinds[UPD_STEP_COUNT] == 0 || clamps == 0 || hold_enters == 0 || hold_leaves == 0) begin
-      fail("a decision kind, clamp or holdover was never seen");
-    end
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "servo unit test failed");
-    end
-    $display("TEST PASSED");
-    $finish;
   end
 
   initial begin

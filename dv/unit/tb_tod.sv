@@ -534,9 +534,9 @@ module tb;
     if (grid_rises < 1) fail($sformatf("%0d PPS rises on the new period grid", grid_rises));
   endtask
 
-  // PPS_WIDTH lowered 24 ns before a tick, which puts the write between the
-  // two halves of the fall target's sum. The width applies at the next tick,
-  // so the pulse must last either width, whichever that tick takes.
+  // PPS_WIDTH lowered 24 ns before a tick, 13 cycles before its rise. The
+  // width applies at the next tick, and how close to the tick a write still
+  // counts is not given, so the pulse must last one of the two widths.
   task automatic case_width_change();
     longint width16;
     tod_cfg.period    = 30'd1_000_000;
@@ -570,10 +570,13 @@ module tb;
       default:              fail($sformatf("unknown case %s", name));
     endcase
     if (step_queue.size() != 0) fail("a step was never applied");
+
+    // A failing case ends with $finish, so its coverage data is still written.
     if (n_fail != 0) begin
-      $fatal(1, "%0d checks failed", n_fail);
+      $display("TEST FAILED: %0d checks failed", n_fail);
+    end else begin
+      $display("TEST PASSED");
     end
-    $display("TEST PASSED");
     $finish;
   endtask
 
