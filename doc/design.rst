@@ -1886,8 +1886,9 @@ and the added 5 x 10^9 ns keeps x positive for any guard time without
 changing x modulo the period. A restoring division by the period, one
 quotient bit every two cycles over 34 bits, leaves the remainder r of the
 whole nanoseconds, and the fraction is carried unchanged. The offset is
-r - P when 2r > P, and r otherwise, so a tie gives +P/2. A step between the
-pulse and cycle m gives an offset in the new epoch.
+r - P when 2r > P, and r otherwise, so a tie gives +P/2. The comparison
+takes the borrow of P - 2r, so that no zero test follows the subtract. A
+step between the pulse and cycle m gives an offset in the new epoch.
 
 A pulse accepted before PPS_EN is cleared or a calibration starts still
 yields its sample. The accept and reanchor events pulse with the sample, in the cycle in which

@@ -100,7 +100,7 @@ module mtsu_ref_convert
   logic [   R_W-1:0] rem;
   logic [   R_W-1:0] p_frac;
   logic [   SEG_W:0] less_lo_q;
-  logic [   SEG_W:0] twice_lo_q;
+  logic              twice_borrow_q;
   logic [   RHI_W:0] less_hi;
   logic [ RHI_W+1:0] twice_hi;
   logic [   RHI_W:0] less_hi_q;
@@ -112,32 +112,32 @@ module mtsu_ref_convert
   assign p_frac = {period_q, TB_FRAC_W'(0)};
   assign less_hi  = {1'b0, rem[R_W-1:SEG_W]} - {1'b0, p_frac[R_W-1:SEG_W]}
                     - (RHI_W + 1)'(less_lo_q[SEG_W]);
-  assign twice_hi = {1'b0, rem[R_W-1:SEG_W-1]} - {2'b00, p_frac[R_W-1:SEG_W]}
-                    - (RHI_W + 2)'(twice_lo_q[SEG_W]);
+  assign twice_hi = {2'b00, p_frac[R_W-1:SEG_W]} - {1'b0, rem[R_W-1:SEG_W-1]}
+                    - (RHI_W + 2)'(twice_borrow_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= CV_IDLE;
-      tb_q       <= '0;
-      ns_q       <= '0;
-      frac_q     <= '0;
-      capture_q  <= '0;
-      period_q   <= '0;
-      age_lo_q   <= '0;
-      age_mid_q  <= '0;
-      age_q      <= '0;
-      lift_lo_q  <= '0;
-      lifted_q   <= '0;
-      x_lo_q     <= '0;
-      x_mid_q    <= '0;
-      x_q        <= '0;
-      div_lo_q   <= '0;
-      less_lo_q  <= '0;
-      twice_lo_q <= '0;
-      less_hi_q  <= '0;
-      above_q    <= 1'b0;
-      offset_q   <= '0;
-      done_q     <= 1'b0;
+      state_q        <= CV_IDLE;
+      tb_q           <= '0;
+      ns_q           <= '0;
+      frac_q         <= '0;
+      capture_q      <= '0;
+      period_q       <= '0;
+      age_lo_q       <= '0;
+      age_mid_q      <= '0;
+      age_q          <= '0;
+      lift_lo_q      <= '0;
+      lifted_q       <= '0;
+      x_lo_q         <= '0;
+      x_mid_q        <= '0;
+      x_q            <= '0;
+      div_lo_q       <= '0;
+      less_lo_q      <= '0;
+      twice_borrow_q <= 1'b0;
+      less_hi_q      <= '0;
+      above_q        <= 1'b0;
+      offset_q       <= '0;
+      done_q         <= 1'b0;
     end else begin
       done_q <= 1'b0;
 
@@ -208,14 +208,15 @@ module mtsu_ref_convert
 
           CV_SEL_LO: begin
             less_lo_q  <= {1'b0, rem[SEG_W-1:0]} - {1'b0, p_frac[SEG_W-1:0]};
-            twice_lo_q <= {1'b0, rem[SEG_W-2:0], 1'b0} - {1'b0, p_frac[SEG_W-1:0]};
+            twice_borrow_q <= p_frac[SEG_W-1:0] < {rem[SEG_W-2:0], 1'b0};
             state_q    <= CV_SEL_HI;
           end
 
-          // 2r - P above zero: negative offset
+          // P - 2r below zero: negative offset. The subtract runs this way
+          // round so that no zero test follows the carry chain.
           CV_SEL_HI: begin
             less_hi_q <= less_hi;
-            above_q   <= !twice_hi[RHI_W+1] && (twice_hi != '0 || twice_lo_q[SEG_W-1:0] != '0);
+            above_q   <= twice_hi[RHI_W+1];
             state_q   <= CV_OUT;
           end
 
