@@ -2107,6 +2107,14 @@ writes the results and picks the next operation. Comparisons test the sign
 of a difference taken one less than the bound, so that "above" needs no zero
 test.
 
+The sequencer registers its operation enables (operation and multiply state,
+operand load, operation done and multiplier start) and a one-hot copy of its
+state from the next state and phase. The operand selects and the result
+loads take the one-hot copy. Each enable loads about a hundred flops, and a
+decode of the state in front of them did not fit the core clock. The
+registered enables equal the decodes in every cycle, so the latencies below
+are unchanged.
+
 ``mtsu_servo_mul`` multiplies an unsigned 48-bit magnitude by an unsigned
 32-bit gain. It adds two partial products per cycle into a carry-save upper
 part with two 3:2 compressors and retires two exact low bits per cycle, so

@@ -85,6 +85,8 @@ module mtsu_servo
     ST_WAIT
   } seq_state_e;
 
+  localparam int ST_COUNT = 25;
+
   function automatic logic [ACC_W-1:0] sext_ofs(input logic [SOFS_W-1:0] value);
     return ACC_W'(signed'(value));
   endfunction
@@ -97,24 +99,32 @@ module mtsu_servo
   // Settings
   // ==========================================================================
 
-  seq_state_e               seq_q;
-  logic       [PHASE_W-1:0] phase_q;
-  servo_cfg_t               cfg_q;
-  logic       [LIMIT_W-1:0] limit_q;
-  logic       [ SPAN_W-1:0] interval_tb_q;
-  logic       [ SPAN_W-1:0] tolerance_q;
-  logic       [ SPAN_W-1:0] restart_tol_q;
-  logic       [  ADJ_W-1:0] neg_limit_q;
-  logic                     restart_q;
+  seq_state_e                seq_q;
+  logic       [ PHASE_W-1:0] phase_q;
+  seq_state_e                seq_d;
+  logic       [ PHASE_W-1:0] phase_d;
+  logic                      op_state_q;
+  logic                      mul_state_q;
+  logic                      op_load_q;
+  logic                      op_done_q;
+  logic                      mul_start_q;
+  logic       [ST_COUNT-1:0] seq_hot_q;
+  servo_cfg_t                cfg_q;
+  logic       [ LIMIT_W-1:0] limit_q;
+  logic       [  SPAN_W-1:0] interval_tb_q;
+  logic       [  SPAN_W-1:0] tolerance_q;
+  logic       [  SPAN_W-1:0] restart_tol_q;
+  logic       [   ADJ_W-1:0] neg_limit_q;
+  logic                      restart_q;
 
-  logic                     en_in_q;
-  logic                     settle;
-  logic                     take_used;
-  logic                     enable_rise;
-  logic                     enable_fall;
-  logic                     src_change;
-  logic       [ SOFS_W-1:0] ofs_q;
-  logic       [   TB_W-1:0] smp_tb_q;
+  logic                      en_in_q;
+  logic                      settle;
+  logic                      take_used;
+  logic                      enable_rise;
+  logic                      enable_fall;
+  logic                      src_change;
+  logic       [  SOFS_W-1:0] ofs_q;
+  logic       [    TB_W-1:0] smp_tb_q;
 
   mtsu_servo_intake u_intake (
       .clk            (clk),
@@ -269,14 +279,14 @@ module mtsu_servo
   );
 
   always_comb begin
-    case (seq_q)
-      ST_SLOPE_MUL: mul_mplier = cfg_q.slope_gain;
-      ST_P_MUL:     mul_mplier = cfg_q.kp;
-      default:      mul_mplier = cfg_q.ki;
+    case (1'b1)
+      seq_hot_q[ST_SLOPE_MUL]: mul_mplier = cfg_q.slope_gain;
+      seq_hot_q[ST_P_MUL]:     mul_mplier = cfg_q.kp;
+      default:                 mul_mplier = cfg_q.ki;
     endcase
   end
 
-  assign mul_start = mul_state && (phase_q == '0);
+  assign mul_start = mul_start_q;
 
   // ==========================================================================
   // Operands
@@ -305,11 +315,9 @@ module mtsu_servo
   assign prod_carry = {mul_high_carry[ACC_W-PROD_SHIFT-1:0], PROD_SHIFT'(0)};
   assign prod_sticky = mul_low[PROD_SHIFT-1:0] != '0;
 
-  assign op_state = seq_q inside {ST_GATE, ST_GRID, ST_THRESH, ST_RUN_CLAMP, ST_SLOPE_DIFF,
-      ST_SLOPE_RES, ST_SLOPE_F, ST_SLOPE_CLAMP, ST_STEP_ROUND, ST_STEP_SPLIT, ST_OUT_PRED,
-      ST_OUT_RUN, ST_P_RES, ST_I_RES, ST_PI_F, ST_PI_F_CLAMP, ST_PI_ADJ, ST_PI_ADJ_CLAMP};
-  assign mul_state = seq_q inside {ST_SLOPE_MUL, ST_P_MUL, ST_I_MUL};
-  assign op_load = op_state && (phase_q == '0);
+  assign op_state = op_state_q;
+  assign mul_state = mul_state_q;
+  assign op_load = op_load_q;
 
   always_comb begin
     x_a        = '0;
@@ -323,10 +331,10 @@ module mtsu_servo
     y_cin_low  = 1'b0;
     y_cin_high = 1'b0;
 
-    case (seq_q)
+    case (1'b1)
       // time base less the next boundary plus the tolerance (x), and the
       // same for the boundary after it (y)
-      ST_GATE: begin
+      seq_hot_q[ST_GATE]: begin
         x_a        = ACC_W'(smp_tb_q);
         x_b        = ACC_W'(tolerance_q);
         x_c        = ~ACC_W'(gate_q);
@@ -338,7 +346,7 @@ module mtsu_servo
       end
 
       // boundary after this sample (x), and the negated offset (y)
-      ST_GRID: begin
+      seq_hot_q[ST_GRID]: begin
         x_a       = grid_restart_q ? ACC_W'(smp_tb_q) : ACC_W'(gate_q);
         x_b       = ACC_W'(interval_tb_q);
         y_a       = ~ofs_ext;
@@ -346,7 +354,7 @@ module mtsu_servo
       end
 
       // offset above the threshold (x) or below its negation (y), minus one
-      ST_THRESH: begin
+      seq_hot_q[ST_THRESH]: begin
         x_a = ofs_ext;
         x_b = ~thresh_ext;
         y_a = neg_ofs_q;
@@ -354,7 +362,7 @@ module mtsu_servo
       end
 
       // frequency term clamped, with P at zero
-      ST_RUN_CLAMP: begin
+      seq_hot_q[ST_RUN_CLAMP]: begin
         x_a = sext_ofs(freq_q);
         x_b = ~limit_ext;
         y_a = ~sext_ofs(freq_q);
@@ -363,7 +371,7 @@ module mtsu_servo
       end
 
       // offset less the first offset of the run, both ways
-      ST_SLOPE_DIFF: begin
+      seq_hot_q[ST_SLOPE_DIFF]: begin
         x_a       = ofs_ext;
         x_b       = ~first_ext;
         x_cin_low = 1'b1;
@@ -373,7 +381,7 @@ module mtsu_servo
       end
 
       // floor of the signed product over 2^16
-      ST_SLOPE_RES, ST_P_RES, ST_I_RES: begin
+      seq_hot_q[ST_SLOPE_RES], seq_hot_q[ST_P_RES], seq_hot_q[ST_I_RES]: begin
         x_a        = prod_high ^ {ACC_W{prod_neg_q}};
         x_b        = prod_carry ^ {ACC_W{prod_neg_q}};
         x_cin_low  = prod_neg_q;
@@ -381,14 +389,14 @@ module mtsu_servo
       end
 
       // frequency term less the slope
-      ST_SLOPE_F: begin
+      seq_hot_q[ST_SLOPE_F]: begin
         x_a       = sext_ofs(freq_q);
         x_b       = ~x_sum;
         x_cin_low = 1'b1;
       end
 
       // clamp of the last sum
-      ST_SLOPE_CLAMP, ST_PI_F_CLAMP, ST_PI_ADJ_CLAMP: begin
+      seq_hot_q[ST_SLOPE_CLAMP], seq_hot_q[ST_PI_F_CLAMP], seq_hot_q[ST_PI_ADJ_CLAMP]: begin
         x_a       = x_sum;
         x_b       = ~limit_ext;
         y_a       = ~x_sum;
@@ -397,13 +405,13 @@ module mtsu_servo
       end
 
       // magnitude rounded to whole nanoseconds, ties away from zero
-      ST_STEP_ROUND: begin
+      seq_hot_q[ST_STEP_ROUND]: begin
         x_a = abs_ofs;
         x_b = HALF_NS;
       end
 
       // seconds and nanoseconds of the step
-      ST_STEP_SPLIT: begin
+      seq_hot_q[ST_STEP_SPLIT]: begin
         x_a       = ACC_W'(step_mag_q);
         x_b       = ~TWO_SEC;
         x_cin_low = 1'b1;
@@ -413,7 +421,7 @@ module mtsu_servo
       end
 
       // distance from the prediction beyond the threshold, both ways
-      ST_OUT_PRED: begin
+      seq_hot_q[ST_OUT_PRED]: begin
         x_a       = ofs_ext;
         x_b       = ~sext_ofs(pred_q);
         x_c       = ~outlier_ext;
@@ -425,7 +433,7 @@ module mtsu_servo
       end
 
       // distance from the last rejected sample beyond the threshold
-      ST_OUT_RUN: begin
+      seq_hot_q[ST_OUT_RUN]: begin
         x_a       = ofs_ext;
         x_b       = ~sext_ofs(reject_ofs_q);
         x_c       = ~outlier_ext;
@@ -437,13 +445,13 @@ module mtsu_servo
       end
 
       // new frequency term before its clamp
-      ST_PI_F: begin
+      seq_hot_q[ST_PI_F]: begin
         x_a = sext_ofs(freq_q);
         x_b = x_sum;
       end
 
       // adjustment before its clamp
-      ST_PI_ADJ: begin
+      seq_hot_q[ST_PI_ADJ]: begin
         x_a = sext_ofs(freq_new_q);
         x_b = prop_q;
       end
@@ -466,12 +474,16 @@ module mtsu_servo
   logic                 outlier_check;
   logic                 run_last;
   logic [RUN_CMP_W-1:0] next_step_run;
-  logic [RUN_CMP_W-1:0] next_outlier_run;
+  logic [    RUN_W-1:0] next_outlier_run;
+  logic                 run_next_full;
+  logic                 run_one_full;
+  logic                 run_full;
+  logic                 reject_done;
   logic [    ADJ_W-1:0] clamped;
 
   assign x_neg = x_sum[ACC_W-1];
   assign y_neg = y_sum[ACC_W-1];
-  assign op_done = op_state && (phase_q == PHASE_W'(OP_LAST));
+  assign op_done = op_done_q;
 
   // The boundary comparisons take the sign of the time-base difference
   // modulo 2^64, so a wrap of the time base between samples does no harm.
@@ -485,8 +497,15 @@ module mtsu_servo
   assign run_last = next_step_run >= RUN_CMP_W'(cfg_q.step_count);
 
   // a rejected sample that disagrees with the previous one opens a new run
-  assign next_outlier_run = (seq_q == ST_OUT_RUN && !outlier) ?
-      RUN_CMP_W'(outlier_run_q) + 1'b1 : RUN_CMP_W'(1);
+  assign next_outlier_run = (seq_hot_q[ST_OUT_RUN] && !outlier) ? outlier_run_q + 1'b1 : RUN_W'(1);
+
+  // the next run length against OUTLIER_COUNT, both compares ahead of the select
+  assign run_next_full = RUN_CMP_W'(outlier_run_q) + 1'b1 >= RUN_CMP_W'(cfg_q.outlier_count);
+  assign run_one_full = RUN_CMP_W'(1) >= RUN_CMP_W'(cfg_q.outlier_count);
+  assign run_full = (seq_hot_q[ST_OUT_RUN] && !outlier) ? run_next_full : run_one_full;
+
+  assign reject_done = op_done && (seq_hot_q[ST_OUT_RUN] ||
+      (seq_hot_q[ST_OUT_PRED] && outlier && outlier_run_q == '0)) && !run_full;
 
   // x is the value less the limit less one, y its negation less the limit less one
   assign clamped = !x_neg ? ADJ_W'(limit_q) : !y_neg ? neg_limit_q : clamp_in_q;
@@ -495,10 +514,214 @@ module mtsu_servo
   // Sequencer
   // ==========================================================================
 
+  // The operation enables, the multiplier start and a one-hot copy of the
+  // state are registered from the next state and phase. Decodes of the
+  // state in front of their wide loads missed the cycle.
+  function automatic logic is_op_state(input seq_state_e state);
+    return state inside {ST_GATE, ST_GRID, ST_THRESH, ST_RUN_CLAMP, ST_SLOPE_DIFF, ST_SLOPE_RES,
+        ST_SLOPE_F, ST_SLOPE_CLAMP, ST_STEP_ROUND, ST_STEP_SPLIT, ST_OUT_PRED, ST_OUT_RUN,
+        ST_P_RES, ST_I_RES, ST_PI_F, ST_PI_F_CLAMP, ST_PI_ADJ, ST_PI_ADJ_CLAMP};
+  endfunction
+
+  function automatic logic is_mul_state(input seq_state_e state);
+    return state inside {ST_SLOPE_MUL, ST_P_MUL, ST_I_MUL};
+  endfunction
+
+  // next state
+  always_comb begin
+    seq_d   = seq_q;
+    phase_d = phase_q;
+
+    if ((op_state && !op_done) || (mul_state && phase_q == '0)) begin
+      phase_d = phase_q + 1'b1;
+    end
+
+    case (seq_q)
+      ST_IDLE: begin
+        if (take_used) begin
+          seq_d   = ST_SETUP;
+          phase_d = '0;
+        end
+      end
+
+      ST_SETUP: begin
+        seq_d   = ST_GATE;
+        phase_d = '0;
+      end
+
+      ST_GATE: begin
+        if (op_done) begin
+          phase_d = '0;
+          seq_d   = (first_q || grid_open) ? ST_GRID : ST_IDLE;
+        end
+      end
+
+      ST_GRID: begin
+        if (op_done) begin
+          phase_d = '0;
+          seq_d   = ST_THRESH;
+        end
+      end
+
+      ST_THRESH: begin
+        if (op_done) begin
+          phase_d = '0;
+          if (big) begin
+            seq_d = run_last ? ST_SLOPE_DIFF : ST_RUN_CLAMP;
+          end else begin
+            seq_d = outlier_check ? ST_OUT_PRED : ST_P_MUL;
+          end
+        end
+      end
+
+      ST_RUN_CLAMP, ST_STEP_SPLIT, ST_PI_ADJ_CLAMP: begin
+        if (op_done) begin
+          seq_d   = ST_FINISH;
+          phase_d = '0;
+        end
+      end
+
+      ST_SLOPE_DIFF: begin
+        if (op_done) begin
+          seq_d   = ST_SLOPE_MUL;
+          phase_d = '0;
+        end
+      end
+
+      ST_SLOPE_MUL, ST_P_MUL, ST_I_MUL: begin
+        if (mul_done) begin
+          phase_d = '0;
+          unique case (seq_q)
+            ST_SLOPE_MUL: seq_d = ST_SLOPE_RES;
+            ST_P_MUL:     seq_d = ST_P_RES;
+            default:      seq_d = ST_I_RES;
+          endcase
+        end
+      end
+
+      ST_SLOPE_RES: begin
+        if (op_done) begin
+          seq_d   = ST_SLOPE_F;
+          phase_d = '0;
+        end
+      end
+
+      ST_SLOPE_F: begin
+        if (op_done) begin
+          seq_d   = ST_SLOPE_CLAMP;
+          phase_d = '0;
+        end
+      end
+
+      ST_SLOPE_CLAMP: begin
+        if (op_done) begin
+          seq_d   = ST_STEP_ROUND;
+          phase_d = '0;
+        end
+      end
+
+      ST_STEP_ROUND: begin
+        if (op_done) begin
+          seq_d   = ST_STEP_SPLIT;
+          phase_d = '0;
+        end
+      end
+
+      ST_OUT_PRED, ST_OUT_RUN: begin
+        if (op_done) begin
+          phase_d = '0;
+          if (seq_q == ST_OUT_PRED && !outlier) begin
+            seq_d = ST_P_MUL;
+          end else if (seq_q == ST_OUT_PRED && outlier_run_q != '0) begin
+            seq_d = ST_OUT_RUN;
+          end else if (run_full) begin
+            seq_d = ST_P_MUL;
+          end else begin
+            seq_d = ST_FINISH;
+          end
+        end
+      end
+
+      ST_P_RES: begin
+        if (op_done) begin
+          seq_d   = ST_I_MUL;
+          phase_d = '0;
+        end
+      end
+
+      ST_I_RES: begin
+        if (op_done) begin
+          seq_d   = ST_PI_F;
+          phase_d = '0;
+        end
+      end
+
+      ST_PI_F: begin
+        if (op_done) begin
+          seq_d   = ST_PI_F_CLAMP;
+          phase_d = '0;
+        end
+      end
+
+      ST_PI_F_CLAMP: begin
+        if (op_done) begin
+          seq_d   = ST_PI_ADJ;
+          phase_d = '0;
+        end
+      end
+
+      ST_PI_ADJ: begin
+        if (op_done) begin
+          seq_d   = ST_PI_ADJ_CLAMP;
+          phase_d = '0;
+        end
+      end
+
+      ST_FINISH: begin
+        seq_d = (kind_q == UPD_STEP && !step_cancel) ? ST_WAIT : ST_IDLE;
+      end
+
+      ST_WAIT: begin
+        if (!step_req_q) begin
+          seq_d = ST_IDLE;
+        end
+      end
+
+      default: seq_d = ST_IDLE;
+    endcase
+
+    // a disable ends the step wait
+    if (enable_fall) begin
+      seq_d = ST_IDLE;
+    end
+  end
+
+  // state, phase and registered enables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_q             <= ST_IDLE;
-      phase_q           <= '0;
+      seq_q       <= ST_IDLE;
+      phase_q     <= '0;
+      op_state_q  <= 1'b0;
+      mul_state_q <= 1'b0;
+      op_load_q   <= 1'b0;
+      op_done_q   <= 1'b0;
+      mul_start_q <= 1'b0;
+      seq_hot_q   <= ST_COUNT'(1);
+    end else begin
+      seq_q       <= seq_d;
+      phase_q     <= phase_d;
+      op_state_q  <= is_op_state(seq_d);
+      mul_state_q <= is_mul_state(seq_d);
+      op_load_q   <= is_op_state(seq_d) && (phase_d == '0);
+      op_done_q   <= is_op_state(seq_d) && (phase_d == PHASE_W'(OP_LAST));
+      mul_start_q <= is_mul_state(seq_d) && (phase_d == '0);
+      seq_hot_q   <= ST_COUNT'(1) << seq_d;
+    end
+  end
+
+  // datapath registers of each step
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       grid_restart_q    <= 1'b0;
       neg_ofs_q         <= '0;
       prop_q            <= '0;
@@ -511,211 +734,65 @@ module mtsu_servo
       kind_q            <= UPD_PI;
       new_outlier_run_q <= '0;
     end else begin
-      if ((op_state && !op_done) || (mul_state && phase_q == '0)) begin
-        phase_q <= phase_q + 1'b1;
-      end
-
       // the clamp input is the sum of the operation before the clamp
       if (op_load) begin
-        clamp_in_q <= (seq_q == ST_RUN_CLAMP) ? freq_q : x_sum[ADJ_W-1:0];
+        clamp_in_q <= seq_hot_q[ST_RUN_CLAMP] ? freq_q : x_sum[ADJ_W-1:0];
       end
 
-      unique case (seq_q)
-        ST_IDLE: begin
-          if (take_used) begin
-            seq_q   <= ST_SETUP;
-            phase_q <= '0;
-          end
-        end
+      if (op_done && seq_hot_q[ST_GATE]) begin
+        grid_restart_q <= first_q || grid_past;
+      end
 
-        ST_SETUP: begin
-          seq_q   <= ST_GATE;
-          phase_q <= '0;
-        end
-
-        ST_GATE: begin
-          if (op_done) begin
-            grid_restart_q <= first_q || grid_past;
-            phase_q        <= '0;
-            seq_q          <= (first_q || grid_open) ? ST_GRID : ST_IDLE;
-          end
-        end
-
-        ST_GRID: begin
-          if (op_done) begin
-            neg_ofs_q <= y_sum;
-            phase_q   <= '0;
-            seq_q     <= ST_THRESH;
-          end
-        end
-
-        ST_THRESH: begin
-          if (op_done) begin
-            phase_q <= '0;
-            if (big) begin
-              seq_q <= run_last ? ST_SLOPE_DIFF : ST_RUN_CLAMP;
-            end else begin
-              seq_q <= outlier_check ? ST_OUT_PRED : ST_P_MUL;
-            end
-          end
-        end
-
-        ST_RUN_CLAMP: begin
-          if (op_done) begin
-            freq_new_q <= freq_q;
-            adj_new_q  <= clamped;
-            kind_q     <= UPD_STEP_COUNT;
-            seq_q      <= ST_FINISH;
-            phase_q    <= '0;
-          end
-        end
-
-        ST_SLOPE_DIFF: begin
-          if (op_done) begin
-            mcand_q    <= x_neg ? y_sum[MAG_W-1:0] : x_sum[MAG_W-1:0];
-            prod_neg_q <= x_neg;
-            seq_q      <= ST_SLOPE_MUL;
-            phase_q    <= '0;
-          end
-        end
-
-        ST_SLOPE_MUL, ST_P_MUL, ST_I_MUL: begin
-          if (mul_done) begin
-            phase_q <= '0;
-            unique case (seq_q)
-              ST_SLOPE_MUL: seq_q <= ST_SLOPE_RES;
-              ST_P_MUL:     seq_q <= ST_P_RES;
-              default:      seq_q <= ST_I_RES;
-            endcase
-          end
-        end
-
-        ST_SLOPE_RES: begin
-          if (op_done) begin
-            seq_q   <= ST_SLOPE_F;
-            phase_q <= '0;
-          end
-        end
-
-        ST_SLOPE_F: begin
-          if (op_done) begin
-            seq_q   <= ST_SLOPE_CLAMP;
-            phase_q <= '0;
-          end
-        end
-
-        ST_SLOPE_CLAMP: begin
-          if (op_done) begin
-            freq_new_q <= clamped;
-            adj_new_q  <= clamped;
-            kind_q     <= UPD_STEP;
-            seq_q      <= ST_STEP_ROUND;
-            phase_q    <= '0;
-          end
-        end
-
-        ST_STEP_ROUND: begin
-          if (op_done) begin
-            step_mag_q <= x_sum[TB_FRAC_W+:STEP_MAG_W];
-            seq_q      <= ST_STEP_SPLIT;
-            phase_q    <= '0;
-          end
-        end
-
-        ST_STEP_SPLIT: begin
-          if (op_done) begin
-            seq_q   <= ST_FINISH;
-            phase_q <= '0;
-          end
-        end
-
-        ST_OUT_PRED, ST_OUT_RUN: begin
-          if (op_done) begin
-            phase_q <= '0;
-            if (seq_q == ST_OUT_PRED && !outlier) begin
-              seq_q <= ST_P_MUL;
-            end else if (seq_q == ST_OUT_PRED && outlier_run_q != '0) begin
-              seq_q <= ST_OUT_RUN;
-            end else if (next_outlier_run >= RUN_CMP_W'(cfg_q.outlier_count)) begin
-              seq_q <= ST_P_MUL;
-            end else begin
-              new_outlier_run_q <= next_outlier_run[RUN_W-1:0];
-              freq_new_q        <= freq_q;
-              adj_new_q         <= adj_q;
-              kind_q            <= UPD_REJECT;
-              seq_q             <= ST_FINISH;
-            end
-          end
-        end
-
-        ST_P_RES: begin
-          if (op_done) begin
-            prop_q  <= x_sum;
-            seq_q   <= ST_I_MUL;
-            phase_q <= '0;
-          end
-        end
-
-        ST_I_RES: begin
-          if (op_done) begin
-            seq_q   <= ST_PI_F;
-            phase_q <= '0;
-          end
-        end
-
-        ST_PI_F: begin
-          if (op_done) begin
-            seq_q   <= ST_PI_F_CLAMP;
-            phase_q <= '0;
-          end
-        end
-
-        ST_PI_F_CLAMP: begin
-          if (op_done) begin
-            freq_new_q <= clamped;
-            seq_q      <= ST_PI_ADJ;
-            phase_q    <= '0;
-          end
-        end
-
-        ST_PI_ADJ: begin
-          if (op_done) begin
-            seq_q   <= ST_PI_ADJ_CLAMP;
-            phase_q <= '0;
-          end
-        end
-
-        ST_PI_ADJ_CLAMP: begin
-          if (op_done) begin
-            adj_new_q <= clamped;
-            kind_q    <= UPD_PI;
-            seq_q     <= ST_FINISH;
-            phase_q   <= '0;
-          end
-        end
-
-        ST_FINISH: begin
-          seq_q <= (kind_q == UPD_STEP && !step_cancel) ? ST_WAIT : ST_IDLE;
-        end
-
-        ST_WAIT: begin
-          if (!step_req_q) begin
-            seq_q <= ST_IDLE;
-          end
-        end
-
-        default: seq_q <= ST_IDLE;
-      endcase
+      if (op_done && seq_hot_q[ST_GRID]) begin
+        neg_ofs_q <= y_sum;
+      end
 
       // magnitude and sign of -O for both products of a PI update
-      if (seq_q == ST_THRESH && op_done) begin
+      if (op_done && seq_hot_q[ST_THRESH]) begin
         mcand_q    <= abs_ofs[MAG_W-1:0];
         prod_neg_q <= !ofs_q[SOFS_W-1];
       end
 
-      // a disable ends the step wait
-      if (enable_fall) begin
-        seq_q <= ST_IDLE;
+      if (op_done && seq_hot_q[ST_SLOPE_DIFF]) begin
+        mcand_q    <= x_neg ? y_sum[MAG_W-1:0] : x_sum[MAG_W-1:0];
+        prod_neg_q <= x_neg;
+      end
+
+      if (op_done && seq_hot_q[ST_STEP_ROUND]) begin
+        step_mag_q <= x_sum[TB_FRAC_W+:STEP_MAG_W];
+      end
+
+      if (op_done && seq_hot_q[ST_P_RES]) begin
+        prop_q <= x_sum;
+      end
+
+      // update results
+      if (op_done && seq_hot_q[ST_RUN_CLAMP]) begin
+        freq_new_q <= freq_q;
+        adj_new_q  <= clamped;
+        kind_q     <= UPD_STEP_COUNT;
+      end
+
+      if (op_done && seq_hot_q[ST_SLOPE_CLAMP]) begin
+        freq_new_q <= clamped;
+        adj_new_q  <= clamped;
+        kind_q     <= UPD_STEP;
+      end
+
+      if (reject_done) begin
+        new_outlier_run_q <= next_outlier_run;
+        freq_new_q        <= freq_q;
+        adj_new_q         <= adj_q;
+        kind_q            <= UPD_REJECT;
+      end
+
+      if (op_done && seq_hot_q[ST_PI_F_CLAMP]) begin
+        freq_new_q <= clamped;
+      end
+
+      if (op_done && seq_hot_q[ST_PI_ADJ_CLAMP]) begin
+        adj_new_q <= clamped;
+        kind_q    <= UPD_PI;
       end
     end
   end
@@ -1016,6 +1093,21 @@ module mtsu_servo
 
   a_mul_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mul_start |-> !mul_busy);
+
+  // registered enables against the decode of the current state
+  a_op_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) op_state == is_op_state(seq_q));
+
+  a_mul_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) mul_state == is_mul_state(seq_q));
+
+  a_state_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_hot_q == ST_COUNT'(1) << seq_q);
+
+  a_phase_enables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_load == (op_state && phase_q == '0) && mul_start == (mul_state && phase_q == '0) &&
+    op_done == (op_state && phase_q == PHASE_W'(OP_LAST)));
 
   a_hold_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) evt.hold_enter |-> state_q == SRV_HOLDOVER);
