@@ -1907,8 +1907,9 @@ and the added 5 x 10^9 ns keeps x positive for any guard time without
 changing x modulo the period. A restoring division by the period, one
 quotient bit every two cycles over 34 bits, leaves the remainder r of the
 whole nanoseconds, and the fraction is carried unchanged. The offset is
-r - P when 2r > P, and r otherwise, so a tie gives +P/2. A step between the
-pulse and cycle m gives an offset in the new epoch.
+r - P when 2r > P, and r otherwise, so a tie gives +P/2. The comparison
+takes the borrow of P - 2r, so that no zero test follows the subtract. A
+step between the pulse and cycle m gives an offset in the new epoch.
 
 A pulse accepted before PPS_EN is cleared or a calibration starts still
 yields its sample. The accept and reanchor events pulse with the sample, in the cycle in which
@@ -2126,6 +2127,14 @@ three segment cycles, and a cycle in which the sequencer reads the sums,
 writes the results and picks the next operation. Comparisons test the sign
 of a difference taken one less than the bound, so that "above" needs no zero
 test.
+
+The sequencer registers its operation enables (operation and multiply state,
+operand load, operation done and multiplier start) and a one-hot copy of its
+state from the next state and phase. The operand selects and the result
+loads take the one-hot copy. Each enable loads about a hundred flops, and a
+decode of the state in front of them did not fit the core clock. The
+registered enables equal the decodes in every cycle, so the latencies below
+are unchanged.
 
 ``mtsu_servo_mul`` multiplies an unsigned 48-bit magnitude by an unsigned
 32-bit gain. It adds two partial products per cycle into a carry-save upper
