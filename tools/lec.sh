@@ -77,7 +77,7 @@ for job in "$@"; do
   [ "$top" = mtsu_build ] && sources+=(syn/mtsu_build.sv)
 
   if ! gatesyn ref --top "$top" "${lib_args[@]}" "${param_args[@]}" \
-       --blackbox mtsu_clk_gate --boxes-by-parameters \
+       --boxes-by-parameters \
        -o "$run_dir/in/ref.v" --findings "$run_dir/in/ref.findings" \
        "${sources[@]}" > "$run_dir/ref.log" 2>&1; then
     echo "lec: reference of $variant failed, see $run_dir/ref.log" >&2
