@@ -82,10 +82,12 @@ list only when the whole list ran, so after a partial run the report fails.
 2. Results
 ==========
 
-The following table gives the figures of ``make coverage`` in the final CI
-run from a clean clone with ``.ci/run``. All 80 runs passed (16 unit runs
-and 64 top-level runs), and every one left coverage data. The whole of
-``make ci`` took 36 min 50 s of wall time on 8 jobs. The files of the
+The following table gives the figures of the coverage report over the
+Verilator runs of ``make test`` in a CI run from a clean clone with
+``.ci/run`` (``make coverage-report``, after the exclusion ranges of the
+changed units were moved to their assertion sections). Of the 89 runs, 84
+passed (16 unit runs and 68 top-level runs) and count. The 5 directed unit
+cases of known faults failed as expected and are left out. The files of the
 reference capture unit and the servo are reported under Other, because the
 unit table of ``dv/coverage.py`` does not name them.
 
@@ -94,17 +96,17 @@ Unit                 Lines   Hit     %       Branch  Hit     %
 ==================== ======= ======= ======= ======= ======= =======
 Lane front end         169     169   100.0     198     198   100.0
 Marker lock            164     163    99.4     187     185    98.9
-Deskew buffers         277     277   100.0     325     325   100.0
+Deskew buffers         286     286   100.0     334     334   100.0
 Decoder                213     213   100.0     254     254   100.0
-Lane tracker           303     299    98.7     339     334    98.5
-Stamp calculator       455     453    99.6     516     514    99.6
-Time of day            450     444    98.7     498     491    98.6
-Frame output           371     371   100.0     444     442    99.5
-Registers              575     565    98.3     640     626    97.8
+Lane tracker           307     303    98.7     345     340    98.6
+Stamp calculator       458     456    99.6     518     516    99.6
+Time of day            520     516    99.2     582     577    99.1
+Frame output           386     386   100.0     462     459    99.4
+Registers              548     539    98.4     602     590    98.0
 Shared blocks           77      64    83.1      92      78    84.8
 Top level                9       9   100.0      10      10   100.0
-Other                 1065    1057    99.2    1222    1207    98.8
-RTL total             4128    4084    98.9    4725    4664    98.7
+Other                 1130    1123    99.4    1306    1292    98.9
+RTL total             4267    4227    99.1    4890    4833    98.8
 ==================== ======= ======= ======= ======= ======= =======
 
 The RAM wrapper (``mtsu_ram_1r1w``, 53.6 % of lines) is the only file under

@@ -109,7 +109,10 @@ RTL run of the same test and seed (section 4).
 
 The following table gives the runs of ``make gls`` on the netlist of
 ``make synth`` (364,985 cells, of which 103,531 flops and 106 register-file
-macros). The run time is wall time on a machine shared with other jobs and
+macros). That netlist was synthesized from an earlier revision, which held
+the tracker and register-port timing fixes and the padded array reads but
+not the servo update grid, the PPS output across steps or the later timing
+changes. The run time is wall time on a machine shared with other jobs and
 includes the netlist compile. The whole test runs in each case, without a
 shortened traffic phase. The target took 11 minutes for the two runs.
 

@@ -156,7 +156,8 @@ Hold, fast corner (ps)          +3               +3
 -----------------
 
 The reduced build (one port, deskew depth 16) was synthesized from the RTL
-of this revision and laid out with the corrected abstract of section 3.2. It
+that held the servo update grid and the PPS output across steps, before the
+last timing changes of section 3.1, and laid out with the corrected abstract of section 3.2. It
 holds every unit and the top level, with one port instead of two. The
 following table gives its figures, as ``make synth-reduced`` and
 ``make pnr-reduced`` measured them. The slacks are the worst of each corner
@@ -191,7 +192,8 @@ has about 1.8 times its cells and 106 macros, and was not laid out again.
 Each unit of ``make synth-units``, and the marker round timer of the port,
 is also laid out alone from the same settings and constraints, because the
 equivalence check of the whole netlist does not finish (section 4). These
-layouts are on the fixed RTL and constraints. Their ports carry the port
+layouts are on the constraints of this revision and on the RTL of earlier
+revisions, as the end of this section says. Their ports carry the port
 delays of the constraints, which do not hold inside the whole design, so
 their timing is given for reference and is not the sign-off figure. The
 following table lists them, as ``make pnr-layout`` and ``make pnr-report``
@@ -219,9 +221,11 @@ Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC s
 Every unit routed with no DRC violation and met setup and hold at both
 corners. The three units with register-file macros (reference capture, frame
 output and deskew) were routed with the corrected abstract of section 3.2, on
-netlists synthesized again from the RTL of this revision. The netlist of the
-reference capture unit did not change. The other units keep their earlier
-layouts.
+netlists synthesized again from the RTL that held the servo update grid and
+the PPS output across steps. The other units keep their earlier layouts,
+whose servo and time-of-day counter predate both. None of these layouts
+holds the last timing changes of the time-of-day counter, PPS output, stamp
+mapping, lane tracker, frame writer, servo and reference capture.
 
 The register block alone has 4,783 ports, more than every second track of its
 die edge can take, so its pins may use every track (``PLACE_PINS_ARGS``). That

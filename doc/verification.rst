@@ -580,8 +580,9 @@ simulator starts every test from X. ``dv/run_tests.py --sims verilator`` or
 7. Status
 =========
 
-The figures below come from the final CI run of the top-level list (64
-tests) in both simulators, where all 160 unit and top-level runs passed. The four-state simulator started every test from X, and
+The figures below come from a CI run of the top-level list (68 tests) in
+both simulators, where all 168 unit and top-level runs passed and the 10
+runs of the five directed cases of known faults failed as listed. The four-state simulator started every test from X, and
 Verilator started every test from a random state. The model self-check
 passes for seeds 1 to 4 at +80 and -100 ppm. The following table gives the
 figures.

@@ -28,10 +28,10 @@ offsets that a host PTP stack writes into a mailbox.
 |---|---|
 | 100GBASE-R receive PCS without FEC: block lock, marker lock from a 20-entry table, deskew up to the build's depth, x^58 descrambling, 64b/66b decoding | built |
 | Stamp in the lane's clock domain, mapped to core time by a per-lane tracker, corrected for deskew against the earliest marker of each round | built |
-| Time of day with rate word, rate clamp, atomic steps with epochs, coherent snapshot, 1PPS output with delay-line code | built |
+| Time of day with rate word, rate clamp, atomic steps with epochs, coherent snapshot, 1PPS output with delay-line code that keeps every tick across a step | built |
 | Frame output with whole-frame drops, truncation, parity poisoning and stamp pairing by start number, outputs from flops | built |
 | Reference capture: PPS sampled on both clock edges with the TDC code choosing the sample, code-density calibration, validation anchored in the time base, host mailbox with sequence checks | built |
-| Servo: fixed-point PI loop, step after N samples over the threshold with the frequency term replaced, outlier rejection, holdover | built |
+| Servo: fixed-point PI loop, step after N samples over the threshold with the frequency term replaced, outlier rejection, holdover, updates on a grid of the update interval | built |
 | AXI4-Lite registers, counters and interrupts, C header in `sw/` | built |
 | RAMs over 4,096 bits on the platform's 1R1W register-file macros | built |
 
@@ -43,54 +43,77 @@ microarchitecture `doc/design.rst`.
 ## Use
 
 ```
-make ci          # everything below but synthesis, as CI runs it (.ci/run)
-make lint        # Verilator -Wall and slang on every shipped build
-make test        # unit and top-level tests in both simulators
-make elab        # synthesis reads the design: no latch, loop or bad net
-make formal      # unit proofs
-make mutants     # the mutant table against the unit tests
-make coverage    # line, branch and cover point coverage
-make synth-units # synthesis and timing of each unit
-make synth       # synthesis and timing of the default build
+make ci            # lint, test, elab, formal, mutants and coverage, as CI runs them (.ci/run)
+make lint          # Verilator -Wall and slang on every shipped build
+make test          # unit and top-level tests in both simulators
+make elab          # synthesis reads the design: no latch, loop or bad net
+make formal        # unit proofs and their simulator runs
+make mutants       # the mutant table against the unit tests
+make coverage      # line, branch and cover point coverage
+make synth-units   # synthesis and timing of each unit
+make synth         # synthesis and timing of the default build
+make gls           # top-level tests on the synthesized netlist, from unknown state
+make pnr           # layout of the default build and of each unit, then the equivalence check
+make pnr-reduced   # layout and equivalence check of the reduced build (1 port, depth 16)
 ```
 
-The commands of the simulator and of synthesis are kept in `tools/`, whose
-README lists the tools and versions behind each target.
+The commands of the simulator, synthesis, the router and the equivalence
+check are kept in `tools/`, whose README lists the tools and versions behind
+each target. Layout settings are in `syn/layout/`. `make gls`, `make synth`
+and the layout targets run outside CI.
 
 ## Measured results
 
-The figures below were measured on this tree. Each names the make target
-that produced it. Targets are those of the requirements. The full tables
-are in `doc/verification.rst`, `doc/coverage.rst`, `doc/formal.rst`,
-`doc/mutants.rst` and `tools/README.rst`.
+The figures below were measured on this tree unless the row says otherwise.
+Each names the make target that produced it. Targets are those of the
+requirements. The full tables are in `doc/verification.rst`,
+`doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst`,
+`doc/gate_level.rst`, `doc/signoff.rst` and `tools/README.rst`.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Stamp accuracy, 2 ports, lane clocks at +100 and -100 ppm with 3 ps rms edge jitter and 50 ppm of wander, skew up to 64 blocks, after 65,536 settling cycles | 99.9 % within 400 ps, none valid beyond 800 ps | 10,604 stamps, 100 % within 400 ps, worst valid 32 ps | `make test` (`stamp_accuracy`) |
 | Throughput, back-to-back 64-byte frames on every port, TREADY low one cycle in four | every frame once with one stamp | every frame delivered once with its stamp, no drop, at 2 and 3 ports | `make test` (`throughput`) |
-| Lane fault recovery, one physical lane lost for 1,000 blocks, also at +100 ppm | valid stamps within two marker intervals (26.2 us at 1,024 blocks) | 7.4 us | `make test` (`lane_fault_recovery`) |
+| Lane fault recovery, one physical lane lost for 1,000 blocks, also at +100 ppm | valid stamps within two marker intervals (26.2 us at 1,024 blocks) | 7.4 us, also at +100 ppm | `make test` (`lane_fault_recovery`) |
 | Servo convergence, 20 us offset and 50 ppm error, 1 us step threshold, +/-2 ns reference noise, PPS period and update interval 1 ms | one step, then under 5 ns within 20 updates, no second step | one step, error under 5 ns from the first update after it, worst 1.73 ns, frequency term -50.2 ppm (both simulators) | `make test` (`servo_convergence`) |
-| PPS capture against the true pulse instant | within 50 ps (interface specification, section 8.8) | worst 3.4 ps with an ideal converter, 5.2 ps after calibrating a converter with unequal bins (173.5 ps before) | `make test` (`pps_train`, `tdc_calibration`) |
-| Tests, unit and top level, in both simulators | all pass | 160 passed, 0 failed (16 unit and 64 top-level tests, each in both simulators) | `make test` |
-| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 98.9 % of lines (4,084 of 4,128) and 98.7 % of branches (4,664 of 4,725), all 16 cover points hit | `make coverage` |
-| Unit proofs | all proved | 5 of 5 proved, unbounded (k-induction to depth 16 for the dual-clock FIFO), and the same properties pass in the simulator | `make formal` |
+| Servo update grid, PPS source at k = 1 to 4 reference periods, one pulse missing, mailbox | one update per interval on the grid (interface specification, section 8.5) | 12, 6, 4 and 3 updates in 12 periods at k = 1 to 4, each one interval apart, a missing pulse moves only its own update, mailbox at 20 and 100 us as the model gives; k up to 400,000 and the mailbox at 4 x 10^9 ns in the servo unit test | `make test` (`servo_grid`, `servo`) |
+| PPS output across steps of both signs landing 1, 50, 150 and 250 cycles before a tick | every tick reached gives one pulse with its code (interface specification, section 7.4) | 51 steps, no pulse missing or extra, each on its edge with the model's code to within one step and the width of the specification (the width of the pulse during a width change is not checked) | `make test` (`pps_step`) |
+| PPS capture against the true pulse instant | within 50 ps (interface specification, section 8.8) | worst 3.3 ps with an ideal converter, 4.9 ps after calibrating a converter with unequal bins | `make test` (`pps_train`, `tdc_calibration`) |
+| Tests, unit and top level, in both simulators | all pass | 168 passed, 0 failed (16 unit and 68 top-level tests, each in both simulators); 5 directed unit cases of known faults fail in both, as listed below | `make test` |
+| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 99.1 % of lines (4,227 of 4,267) and 98.8 % of branches (4,833 of 4,890), all 16 cover points hit | `make coverage` |
+| Proofs | all proved | 6 of 6 proved: 5 unbounded (k-induction to depth 16 for the dual-clock FIFO), the frame output bounded at 17 cycles; the same properties pass in the simulator | `make formal` |
 | Mutants, one-line RTL faults | every one killed or proved equivalent | 36 killed of 36 | `make mutants` |
-| Setup slack per unit at 575 MHz, ASAP7 slow corner, ideal clocks, register to register | 0 ps or more | 11 of 11 units met (worst +28 ps, time-of-day counter); alone, two units miss on paths from input ports timed with half a cycle of outside delay (deskew -105 ps, frame output -66 ps) | `make synth-units` |
-| Whole design, default build, RAMs on register-file macros | 0 ps or more | 358,195 cells, 88,762 um2 with 104 macros, setup -25 ps (ideal clocks), -19 ps (layout estimate), hold +3 ps | `make synth` |
+| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 35 min 13 s on 6 of the 8 cores, the coverage report then failing on stale exclusion ranges since corrected; on 2 cores (an earlier revision) not finished after 80 min, so the 2-core target is missed | `.ci/run` |
+| Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 369,543 cells, 89,936 um2 with 106 macros; setup -71 ps with ideal clocks (69 endpoints below zero), +7 ps by the layout estimate, hold +3 ps; Gray-coded crossings timed and met (+1,552 ps setup, +31 ps hold) | `make synth` |
+| Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass, control outputs known from the second clock edge in reset (netlist of an earlier revision, before the servo grid, the PPS output across steps and the last timing changes) | `make gls` |
+| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC | every net routed, no DRC violation, no negative slack | 233,429 of 233,429 nets routed, 0 violations, WC setup +148 ps and hold +31 ps, BC setup +556 ps and hold +7 ps, with a corrected register-file abstract (RTL before the last timing changes) | `make pnr-reduced` |
+| Layout of every unit alone, same settings | as above | 12 of 12 units routed with 0 violations and no negative slack at WC and BC, the three with register files on the corrected abstract | `make pnr` |
+| Equivalence of the routed netlists | proved | reduced build and all 12 units equivalent; the whole default build undecided | `make lec`, `make pnr-reduced` |
 
-Place and route, the equivalence check of a routed netlist and gate-level
-simulation were not run, so the block is not signed off for release.
+The default build was placed and routed whole once with the platform's
+register-file abstract. Setup and hold were met at both corners after
+global routing, but detailed routing did not converge (7,764 violations at
+the register-file pins). The cause is the abstract (section 3.2 of the
+sign-off document), and the layout was not repeated with the corrected one.
+The block is therefore not signed off, and this tree is not a release.
 
 ## Known issues
 
 Each line gives an issue and its reason.
 
-- Timing at 575 MHz is missed by 25 ps in the whole design after two rounds of fixes, on the lane tracker's nibble-by-byte products of its period multiply (`mul_f_q` to `nibble_q`), whose operand register drives about 40 loads. The layout estimate meets every tracker path but misses by 19 ps on the AXI4-Lite ready outputs, which are gated by the synchronized core reset.
-- Synthesized alone, the deskew unit (-105 ps, `out_ready` to the ring read pointer) and the frame output (-66 ps, decoder word into the writer) miss on paths from their input ports, which the SDC gives half a cycle of outside delay. In the whole design both inputs come from flops and meet.
-- Place and route, the equivalence check and gate-level simulation have not been run (`make pnr` does not exist yet).
-- The elaboration check warns that reads in the deskew reader and ring, the frame writer, the flop FIFO and marker lock can index past the end of arrays whose size is not a power of two. Their control is meant to keep those indexes in range, but the arrays are not padded yet, as the register block's now are.
+- Synthesis of the whole default build misses 575 MHz at the slow corner with ideal clocks after two rounds of fixes in this change: -71 ps on the PPS output's step search (`moved_q` to `part_q`), -46 ps on the stamp calculator's deskew offset minimum, -29 ps in the register block's marker register, and under 8 ps in the servo adders and PPS validation, 69 endpoints in all, while the layout estimate meets (+7 ps) (`make synth`). Its figures move by up to about 100 ps from run to run on the same RTL. The routed reduced build, whose repair resizes such paths, meets at both corners (on an earlier revision).
+- The default build has not been placed and routed with the corrected register-file abstract, so its routing, its routed timing and the equivalence of its routed netlist are not shown. The equivalence check of its synthesized netlist was undecided after 1,500 s.
+- The layouts read a corrected abstract of `fakeregfile_128x64` whose supply rails end 96 nm from the signal pins, as in the two smaller register files. With the platform's abstract the rails sit 24 nm from the pins and no layout that holds this macro routes clean (287 violations at best). A real macro's abstract must be checked for the same fault.
+- The layout, equivalence and gate-level figures were measured on earlier revisions of this change. The servo grid, the PPS output across steps and the last timing changes in the time-of-day counter, PPS output, stamp mapping, lane tracker, frame writer, servo and reference capture came after some or all of them (the sign-off and gate-level documents say which).
+- A step requested within about 20 cycles of the core reset release lands about 100 edges after its request, after STEP_CTRL.BUSY has cleared, and a second step taken then leaves the PPS output on the wrong phase until the next step (design review 4.5, `tod_second_step` fails).
+- A change of REF_PERIOD takes effect in the cycle in which it is written instead of at the next tick, so later ticks follow the last tick plus the new period, and a change during a step's tick search puts the ticks on neither period (design review 4.6, `tod_period_change` and `tod_period_change_step` fail).
+- A change of PPS_WIDTH about 13 cycles before a rise gives a pulse of neither width (design review 4.7, `tod_width_change` fails).
+- A software step in the handshake cycle of a sample does not cancel a step that the update of that sample decides, so the offset is corrected twice (design review 4.8, `servo_step_at_sample` fails).
+- Samples captured between a software step request and its landing carry the old offset and are used as the first sample after the step. With SERVO_STEP_COUNT of 1 such a sample can cause a second step.
+- The frame output proof is bounded at 17 cycles from reset. Delivery in order of a frame that follows the one tracked is reached only in the simulator run of the same properties.
+- The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
+- The Gray-coded crossings are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`. The storage paths of the lane FIFOs stay false, which relies on the write pointer crossing after the data.
 - The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
-- Servo updates use every ceil(3k / 4)-th sample when the update interval is k reference periods (k of 2 or more), as the interface specification, section 8.5, states. Software should set the update interval to the reference period.
+- CI misses its two-core target. On two cores the run had not finished after 80 minutes, most of it spent compiling the eight Verilator builds of the top-level testbench (about 8 CPU minutes each), so it would take well over 90 minutes. The later machine with two cores would still stay within CI's limit only if the run takes under 120 minutes, which has not been measured.
 - The frame check sequence is not checked. A lane slip between two markers delivers frames without `err` until the slipped lane's next marker position, as the interface specification, section 1, states.
-- A tick of the PPS output that falls within 200 core cycles after a reset release or a step of nonzero size may be skipped.
 - Local parameters are not aligned in columns where the formatter's output differs from the house style.
