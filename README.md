@@ -87,7 +87,7 @@ requirements. The full tables are in `doc/verification.rst`,
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 369,543 cells, 89,936 um2 with 106 macros; setup -71 ps with ideal clocks (69 endpoints below zero), +7 ps by the layout estimate, hold +3 ps; Gray-coded crossings timed and met (+1,552 ps setup, +31 ps hold) | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass, control outputs known from the second clock edge in reset (netlist of an earlier revision, before the servo grid, the PPS output across steps and the last timing changes) | `make gls` |
 | Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC | every net routed, no DRC violation, no negative slack | 233,429 of 233,429 nets routed, 0 violations, WC setup +148 ps and hold +31 ps, BC setup +556 ps and hold +7 ps, with a corrected register-file abstract (RTL before the last timing changes) | `make pnr-reduced` |
-| Layout of every unit alone, same settings | as above | 12 of 12 units routed with 0 violations and no negative slack at WC and BC, the three with register files on the corrected abstract | `make pnr` |
+| Layout of every unit alone, same settings | as above | 12 of 12 units routed with 0 violations and no negative slack at WC and BC, the three with register files on the corrected abstract (RTL of earlier revisions) | `make pnr` |
 | Equivalence of the routed netlists | proved | reduced build and all 12 units equivalent; the whole default build undecided | `make lec`, `make pnr-reduced` |
 
 The default build was placed and routed whole once with the platform's
@@ -114,6 +114,6 @@ Each line gives an issue and its reason.
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
 - The Gray-coded crossings are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`. The storage paths of the lane FIFOs stay false, which relies on the write pointer crossing after the data.
 - The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
-- CI misses its two-core target. On two cores the run had not finished after 80 minutes, most of it spent compiling the eight Verilator builds of the top-level testbench (about 8 CPU minutes each), so it would take well over 90 minutes. The later machine with two cores would still stay within CI's limit only if the run takes under 120 minutes, which has not been measured.
+- CI misses its two-core target. On two cores the run had not finished after 80 minutes, most of it spent compiling the eight Verilator builds of the top-level testbench (about 8 CPU minutes each), so it would take well over 90 minutes. Whether it stays under CI's limit of 120 minutes on two cores was not measured.
 - The frame check sequence is not checked. A lane slip between two markers delivers frames without `err` until the slipped lane's next marker position, as the interface specification, section 1, states.
 - Local parameters are not aligned in columns where the formatter's output differs from the house style.
