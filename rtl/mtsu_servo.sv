@@ -85,7 +85,7 @@ module mtsu_servo
     ST_WAIT
   } seq_state_e;
 
-  localparam int ST_COUNT = 25;
+  localparam int ST_COUNT = int'(ST_WAIT) + 1;
 
   function automatic logic [ACC_W-1:0] sext_ofs(input logic [SOFS_W-1:0] value);
     return ACC_W'(signed'(value));
