@@ -111,8 +111,8 @@ def verilator_build(test, jobs, coverage=False):
     log = os.path.join(BUILD, "vl", test["key"] + ".build.log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
     with open(log, "w") as out:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    return rc, os.path.join(mdir, "V" + test["top"]), log
+        rc, cpu = call(cmd, out, None, ROOT)
+    return rc, os.path.join(mdir, "V" + test["top"]), log, cpu
 
 
 def absolute_list(flists, path):
@@ -147,19 +147,35 @@ def sim_command(test, sim_cmd):
     return cmd + test["plusargs"], work
 
 
+def call(cmd, out, timeout, cwd):
+    """Exit code and CPU seconds (user and system) of a command and its children."""
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        proc.kill()
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(proc.pid, 0)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    if timer:
+        timer.cancel()
+    rc = "timeout" if expired.is_set() else proc.returncode
+    return rc, usage.ru_utime + usage.ru_stime
+
+
 def run(cmd, log, timeout, cwd=ROOT):
     start = time.time()
     with open(log, "w") as out:
-        try:
-            rc = subprocess.call(cmd, cwd=cwd, stdout=out,
-                                 stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            rc = "timeout"
+        rc, cpu = call(cmd, out, timeout, cwd)
     with open(log, errors="replace") as handle:
         text = handle.read()
     passed = (rc == 0 and PASS_MARK in text
               and not any(mark in text for mark in ERROR_MARKS))
-    return passed, rc, time.time() - start
+    return passed, rc, time.time() - start, cpu
 
 
 # ----------------------------------------------------------------------------
@@ -230,7 +246,7 @@ def chain(inner, outer, log):
         try:
             outer.set_result(future.result() + (log,))
         except Exception as error:
-            outer.set_result((False, "error %s" % error, 0.0, log))
+            outer.set_result((False, "error %s" % error, 0.0, 0.0, log))
     inner.add_done_callback(done)
 
 
@@ -310,6 +326,13 @@ def main():
     pool = Pool(args.jobs)
     verilator = {}
     simulator = {}
+    build_times = {}
+
+    def timed_build(test, jobs):
+        start = time.time()
+        rc, binary, blog, cpu = verilator_build(test, jobs, coverage)
+        build_times[test["key"]] = (time.time() - start, cpu)
+        return rc, binary, blog
 
     def start_runs(key, build):
         try:
@@ -319,7 +342,7 @@ def main():
         for test in builds[key]:
             outer = verilator[test["name"]]
             if rc != 0:
-                outer.set_result((False, "build", 0.0, blog))
+                outer.set_result((False, "build", 0.0, 0.0, blog))
                 continue
             vlog = os.path.join(BUILD, "log", test["name"] + ".vl.log")
             vcmd = [binary, "+verilator+seed+" + test["seed"],
@@ -335,8 +358,7 @@ def main():
         for test in group:
             verilator[test["name"]] = concurrent.futures.Future()
         weight = 1e9 + max(cost(test, durations, "vl") for test in group)
-        build = pool.submit(weight, verilator_build, group[0], per_build,
-                            coverage)
+        build = pool.submit(weight, timed_build, group[0], per_build)
         build.add_done_callback(lambda done, key=key: start_runs(key, done))
 
     if not (args.coverage or args.sims == "verilator"):
@@ -359,8 +381,10 @@ def main():
     passed = failed = expected = 0
     results = []
     times = []
+    cpu_total = {"verilator": 0.0, "simulator": 0.0}
     for test, sim, fut in jobs:
-        ok, rc, secs, log = fut.result()
+        ok, rc, secs, cpu, log = fut.result()
+        cpu_total[sim] += cpu
         name = test["name"]
         base = test["base"]
         tag = "PASS" if ok else "FAIL"
@@ -371,16 +395,22 @@ def main():
             passed += 1
         else:
             failed += 1
-        print("%-5s %-10s %-44s %7.1fs  %s" % (
-            tag, sim, name, secs, os.path.relpath(log, ROOT)), flush=True)
+        print("%-5s %-10s %-44s %7.1fs %7.1fs cpu  %s" % (
+            tag, sim, name, secs, cpu, os.path.relpath(log, ROOT)), flush=True)
         if sim == "verilator":
             results.append("%s %s %s %.1f\n" % (
                 name, tag, "unit" if test["top"] != "tb_top" else "top",
                 secs))
         if isinstance(rc, int) or rc == "timeout":
-            times.append("%s.%s %.1f\n" % (
-                name, "vl" if sim == "verilator" else "sim", secs))
+            times.append("%s.%s %.1f %.1f\n" % (
+                name, "vl" if sim == "verilator" else "sim", secs, cpu))
     pool.close()
+    for key, (secs, cpu) in sorted(build_times.items()):
+        times.append("%s.build %.1f %.1f\n" % (key, secs, cpu))
+        print("BUILD verilator  %-44s %7.1fs %7.1fs cpu" % (key, secs, cpu))
+    print("cpu: builds %.0f s, verilator runs %.0f s, simulator runs %.0f s" % (
+        sum(cpu for _, cpu in build_times.values()), cpu_total["verilator"],
+        cpu_total["simulator"]))
 
     # Run outcomes for the coverage merge, kept from a test run only when it
     # ran the whole list, and run times for the next order.
