@@ -93,14 +93,14 @@ def top_tests(path, flists, model):
 # Verilator builds and runs
 # ----------------------------------------------------------------------------
 
-def verilator_build(test, jobs, coverage=False):
+def verilator_build(test, jobs, coverage=False, opt="-O1"):
     mdir = os.path.join(BUILD, "vl", test["key"])
     cmd = ["verilator", "--binary", "--timing", "--assert", "-O2",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
            "--x-initial", "unique", "--build-jobs", str(jobs),
            # The model compiles about a fifth faster at -O1 than at the
            # default -Os, and runs no slower.
-           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
+           "-MAKEFLAGS", "OPT_FAST=%s OPT_GLOBAL=%s" % (opt, opt),
            "-Mdir", mdir, "--top-module", test["top"]]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
@@ -185,9 +185,18 @@ def run(cmd, log, timeout, cwd=ROOT):
 # Core cycles of a top-level test without a WATCHDOG plusarg
 DEFAULT_CYCLES = 600000
 
+# CPU seconds of a build before its first recorded time. A top-level build
+# compiles the whole testbench, so it costs about ten unit builds.
+BUILD_COST = {"top": 480.0, "unit": 60.0}
+
+# A model whose runs take less than this many CPU seconds in all is compiled
+# at -O0. The top-level model then compiles in about two thirds of the time
+# that -O1 takes, which is more than its few runs lose.
+SHORT_RUNS = 120.0
+
 
 def cost(test, durations, sim):
-    """Expected seconds of one run, from the last run when it was recorded."""
+    """Expected CPU seconds of one run, from the last run when it was recorded."""
     name = test["name"] + "." + sim
     if name in durations:
         return durations[name]
@@ -196,6 +205,13 @@ def cost(test, durations, sim):
         if arg.startswith("+WATCHDOG="):
             cycles = int(arg.split("=", 1)[1])
     return cycles / 20000.0
+
+
+def build_cost(test, durations):
+    name = test["key"] + ".build"
+    if name in durations:
+        return durations[name]
+    return BUILD_COST["top" if test["top"] == "tb_top" else "unit"]
 
 
 class Pool:
@@ -251,11 +267,12 @@ def chain(inner, outer, log):
 
 
 def read_durations(path):
+    """CPU seconds by job, or wall seconds where no CPU time was recorded."""
     durations = {}
     for row in read_list(path):
         if len(row) >= 2:
             try:
-                durations[row[0]] = float(row[1])
+                durations[row[0]] = float(row[-1])
             except ValueError:
                 pass
     return durations
@@ -314,8 +331,10 @@ def main():
     known = read_known(os.path.join(ROOT, "dv/tests/known_failures.txt"))
     os.makedirs(os.path.join(BUILD, "log"), exist_ok=True)
 
-    # Builds go first, the largest runs behind them first. Each Verilator
-    # run starts once its build is done.
+    # Every job is weighed by the longest chain of work that it starts, so a
+    # build counts with its longest run and the long runs of the simulator
+    # start at once instead of behind every build. Each Verilator run starts
+    # once its build is done.
     durations = read_durations(os.path.join(BUILD, "durations.txt"))
     builds = {}
     for test in tests:
@@ -328,10 +347,10 @@ def main():
     simulator = {}
     build_times = {}
 
-    def timed_build(test, jobs):
+    def timed_build(test, jobs, opt):
         start = time.time()
-        rc, binary, blog, cpu = verilator_build(test, jobs, coverage)
-        build_times[test["key"]] = (time.time() - start, cpu)
+        rc, binary, blog, cpu = verilator_build(test, jobs, coverage, opt)
+        build_times[test["key"]] = (time.time() - start, cpu, opt)
         return rc, binary, blog
 
     def start_runs(key, build):
@@ -357,8 +376,10 @@ def main():
     for key, group in builds.items():
         for test in group:
             verilator[test["name"]] = concurrent.futures.Future()
-        weight = 1e9 + max(cost(test, durations, "vl") for test in group)
-        build = pool.submit(weight, timed_build, group[0], per_build)
+        runs = [cost(test, durations, "vl") for test in group]
+        opt = "-O0" if sum(runs) < SHORT_RUNS else "-O1"
+        weight = build_cost(group[0], durations) + max(runs)
+        build = pool.submit(weight, timed_build, group[0], per_build, opt)
         build.add_done_callback(lambda done, key=key: start_runs(key, done))
 
     if not (args.coverage or args.sims == "verilator"):
@@ -405,11 +426,12 @@ def main():
             times.append("%s.%s %.1f %.1f\n" % (
                 name, "vl" if sim == "verilator" else "sim", secs, cpu))
     pool.close()
-    for key, (secs, cpu) in sorted(build_times.items()):
+    for key, (secs, cpu, opt) in sorted(build_times.items()):
         times.append("%s.build %.1f %.1f\n" % (key, secs, cpu))
-        print("BUILD verilator  %-44s %7.1fs %7.1fs cpu" % (key, secs, cpu))
+        print("BUILD verilator  %-44s %7.1fs %7.1fs cpu  %s" % (
+            key, secs, cpu, opt))
     print("cpu: builds %.0f s, verilator runs %.0f s, simulator runs %.0f s" % (
-        sum(cpu for _, cpu in build_times.values()), cpu_total["verilator"],
+        sum(times[1] for times in build_times.values()), cpu_total["verilator"],
         cpu_total["simulator"]))
 
     # Run outcomes for the coverage merge, kept from a test run only when it
