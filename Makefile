@@ -12,10 +12,21 @@ SOURCES := -f rtl/mtsu.f -f rtl/models/mtsu_models.f syn/mtsu_build.sv
 
 .PHONY: ci lint test elab clean
 
-# The stages share no files, so they may run side by side under -j. The
-# coverage report then merges the Verilator runs of the test stage.
-ci: lint test elab formal mutants
-	$(MAKE) --no-print-directory coverage-report
+# The stages run one after another, each spreading its own jobs over every
+# core. Side by side they would each size a pool to the core count, and the
+# proofs' wall-clock limits would then expire on a small machine. A failed
+# stage does not stop the later ones. The coverage report merges the
+# Verilator runs of the test stage.
+CI_STAGES := formal lint elab mutants test coverage-report
+
+ci:
+	@status=0; \
+	for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$stage || status=1; \
+	  echo "stage $$stage ended after $$(( $$(date +%s) - start )) s"; \
+	done; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Lint of every shipped build

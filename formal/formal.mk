@@ -36,49 +36,62 @@ formal: formal-proofs formal-sims
 # ----------------------------------------------------------------------------
 
 # Only a PASS counts. A failure, an unknown result, a timeout or a missing
-# tool fails the target.
+# tool fails the target. The proofs run side by side, one to a core.
+FORMAL_JOBS       ?= $(shell nproc)
+FORMAL_PROOF_RUNS := $(addprefix formal-proof-,$(shell seq 1 $(words $(FORMAL_PROOFS))))
+
 formal-proofs:
 	@mkdir -p $(FORMAL_OUT)
 	@rm -f $(FORMAL_OUT)/summary.txt
-	@pass=0; fail=0; \
-	for p in $(FORMAL_PROOFS); do \
-	  file=$${p%%:*}; task=$${p#*:}; [ "$$task" = "$$p" ] && task=; \
-	  name=$$(basename $$file)$${task:+_$$task}; work=$(FORMAL_OUT)/$$name; \
-	  start=$$(date +%s); \
-	  ( cd formal/$$(dirname $$file) && \
-	    sby -f -d $$work $$(basename $$file).sby $$task ) > $(FORMAL_OUT)/$$name.log 2>&1; \
-	  rc=$$?; status=$$(cat $$work/status 2>/dev/null | cut -d' ' -f1); \
-	  if [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then \
-	    pass=$$((pass + 1)); result=PASS; \
-	  else \
-	    fail=$$((fail + 1)); result="$${status:-ERROR} (rc $$rc)"; \
-	  fi; \
-	  printf '%-28s %-16s %4ss\n' $$name "$$result" $$(( $$(date +%s) - start )) \
-	    | tee -a $(FORMAL_OUT)/summary.txt; \
-	done; \
-	echo "formal: $$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_PROOF_RUNS); \
+	pass=$$(cat $(FORMAL_OUT)/summary.txt 2>/dev/null | grep -c ' PASS '); \
+	echo "formal: $$pass passed, $$(( $(words $(FORMAL_PROOFS)) - pass )) failed"; \
+	[ $$pass -eq $(words $(FORMAL_PROOFS)) ]
+
+$(FORMAL_PROOF_RUNS): formal-proof-%:
+	@p=$(word $*,$(FORMAL_PROOFS)); \
+	file=$${p%%:*}; task=$${p#*:}; [ "$$task" = "$$p" ] && task=; \
+	name=$$(basename $$file)$${task:+_$$task}; work=$(FORMAL_OUT)/$$name; \
+	start=$$(date +%s); \
+	( cd formal/$$(dirname $$file) && \
+	  sby -f -d $$work $$(basename $$file).sby $$task ) > $(FORMAL_OUT)/$$name.log 2>&1; \
+	rc=$$?; status=$$(cat $$work/status 2>/dev/null | cut -d' ' -f1); \
+	result=PASS; \
+	[ $$rc -eq 0 ] && [ "$$status" = PASS ] || result="$${status:-ERROR} (rc $$rc)"; \
+	printf '%-28s %-16s %4ss\n' $$name "$$result" $$(( $$(date +%s) - start )) \
+	  | tee -a $(FORMAL_OUT)/summary.txt; \
+	[ "$$result" = PASS ]
+
+.PHONY: $(FORMAL_PROOF_RUNS)
 
 # ----------------------------------------------------------------------------
 # Concurrent forms in the simulator
 # ----------------------------------------------------------------------------
 
+FORMAL_SIM_RUNS := $(addprefix formal-sim-,$(shell seq 1 $(words $(FORMAL_SIMS))))
+
 formal-sims:
 	@mkdir -p $(FORMAL_OUT)/sim
-	@pass=0; fail=0; \
-	for s in $(FORMAL_SIMS); do \
-	  top=$${s%%:*}; files=$$(echo $${s#*:} | tr ',' ' '); \
-	  log=$(FORMAL_OUT)/sim/$$top.log; \
-	  ( cd $(FORMAL_OUT)/sim && \
-	    $(SIM_CMD) $$(for f in $$files; do echo $(CURDIR)/$$f; done) --top $$top --seed 1 ) \
-	    > $$log 2>&1; \
-	  rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q "^$$top: " $$log && ! grep -q "ERROR" $$log; then \
-	    pass=$$((pass + 1)); result=PASS; \
-	  else \
-	    fail=$$((fail + 1)); result="FAIL (rc $$rc)"; \
-	  fi; \
-	  printf '%-28s %s\n' $$top "$$result"; \
-	done; \
-	echo "formal-sims: $$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@rm -f $(FORMAL_OUT)/sim/summary.txt
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_SIM_RUNS); \
+	pass=$$(cat $(FORMAL_OUT)/sim/summary.txt 2>/dev/null | grep -c ' PASS$$'); \
+	echo "formal-sims: $$pass passed, $$(( $(words $(FORMAL_SIMS)) - pass )) failed"; \
+	[ $$pass -eq $(words $(FORMAL_SIMS)) ]
+
+# Each harness runs in its own folder, so the simulator's scratch files of
+# two runs never meet.
+$(FORMAL_SIM_RUNS): formal-sim-%:
+	@s=$(word $*,$(FORMAL_SIMS)); \
+	top=$${s%%:*}; files=$$(echo $${s#*:} | tr ',' ' '); \
+	log=$(FORMAL_OUT)/sim/$$top.log; \
+	mkdir -p $(FORMAL_OUT)/sim/$$top; \
+	( cd $(FORMAL_OUT)/sim/$$top && \
+	  $(SIM_CMD) $$(for f in $$files; do echo $(CURDIR)/$$f; done) --top $$top --seed 1 ) \
+	  > $$log 2>&1; \
+	rc=$$?; result=PASS; \
+	[ $$rc -eq 0 ] && grep -q "^$$top: " $$log && ! grep -q "ERROR" $$log || \
+	  result="FAIL (rc $$rc)"; \
+	printf '%-28s %s\n' $$top "$$result" | tee -a $(FORMAL_OUT)/sim/summary.txt; \
+	[ "$$result" = PASS ]
+
+.PHONY: $(FORMAL_SIM_RUNS)
