@@ -431,7 +431,7 @@ def main():
         print("BUILD verilator  %-44s %7.1fs %7.1fs cpu  %s" % (
             key, secs, cpu, opt))
     print("cpu: builds %.0f s, verilator runs %.0f s, simulator runs %.0f s" % (
-        sum(times[1] for times in build_times.values()), cpu_total["verilator"],
+        sum(entry[1] for entry in build_times.values()), cpu_total["verilator"],
         cpu_total["simulator"]))
 
     # Run outcomes for the coverage merge, kept from a test run only when it
