@@ -629,3 +629,59 @@ edges inside the initial reset, which clears the lane flops by level, and
 keeps the design's assertions off for the first 20 ns, until every clock
 has had edges in reset. The four-state simulator starts the same tests
 from X.
+
+8. CI time
+==========
+
+CI (``make ci``, started by ``.ci/run``) runs its stages one after another:
+formal, lint, elaboration, mutants, test and the coverage report. Each stage
+spreads its own jobs over every core, so no two stages compete for a core.
+Side by side, as before, each stage sized a pool to the core count, and on
+two cores the proofs' wall-clock limits could expire (the AXI4-Lite slave
+proof ended at its 120 s limit on a loaded machine). A failed stage does not
+stop the later ones.
+
+The test runner (``dv/run_tests.py``) puts every build and run into one
+queue and always starts the job that heads the longest chain of work. A
+Verilator build is weighed by its own cost plus that of its longest run, so
+the long servo runs of the simulator start at once, next to the build that
+their Verilator runs wait for. A model whose runs take less than 120 CPU
+seconds in all is compiled at -O0, which takes the six top-level
+configurations with one or two tests and every unit testbench. The runner
+prints the CPU seconds (user and system) of every build and run, and keeps
+them in ``durations.txt`` of its build folder to order the next run.
+
+The following table gives the CPU time of each stage and job. The figures
+were taken on the shared eight-core machine while other work filled it, so
+system time is inflated by memory pressure. The column "Run" names the
+command that measured each figure.
+
+=================================== ============ ========================================
+Stage or job                        CPU seconds  Run
+=================================== ============ ========================================
+Lint, 12 builds, Verilator and      187          ``make lint``
+slang
+Elaboration                         1            ``make elab``
+Formal, 6 proofs and 5 simulator    85           ``make formal`` (the AXI4-Lite proof
+runs                                             stopped at its limit, so its full cost
+                                                 is not included)
+Mutants, 36 and their baselines     123          ``make mutants``
+Top-level build, -O0, coverage      542 (284     ``verilator --binary`` of ``tb_top`` at
+                                    user)        2 ports, depth 64
+Top-level build, -O1, no coverage   over 605     the same without coverage, C++ of the
+                                                 model alone, stopped unfinished
+Unit build (``tb_ram``), -O1        41           ``dv/run_tests.py --only ram``
+Simulator run, ``smoke``            10           ``dv/run_tests.py --only smoke_.*``
+=================================== ============ ========================================
+
+Nearly all of a top-level build is the C++ compiler on one function of
+about 220,000 lines, the testbench's initial block with every test body
+inlined into one coroutine. The build folder of each configuration holds
+about 60 MB of C++, and the compiler takes 1.5 to 2.5 GB of memory for it.
+The eight top-level configurations differ in ports or deskew depth, which
+are parameters of the design, so no two of them can share one model.
+
+The Verilator runs, the simulator runs of the whole list and the coverage
+report were not measured stage by stage. Their figures are printed by the
+runner at the end of the test stage of the next CI run, and the wall time of
+every stage is printed as it ends.

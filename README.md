@@ -83,7 +83,7 @@ requirements. The full tables are in `doc/verification.rst`,
 | Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 99.1 % of lines (4,227 of 4,267) and 98.8 % of branches (4,833 of 4,890), all 16 cover points hit | `make coverage` |
 | Proofs | all proved | 6 of 6 proved: 5 unbounded (k-induction to depth 16 for the dual-clock FIFO), the frame output bounded at 17 cycles; the same properties pass in the simulator | `make formal` |
 | Mutants, one-line RTL faults | every one killed or proved equivalent | 36 killed of 36 | `make mutants` |
-| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | passed in 34 min 50 s on 8 cores (a synthesis run shared the machine for its first 24 min), and took 35 min 13 s on 6 of the 8 cores in an earlier run; on 2 cores (an earlier revision) not finished after 80 min, so the 2-core target is missed | `.ci/run` |
+| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 8 cores: passed in 34 min 50 s (an earlier revision, with the stages side by side); 2 cores: a run of this revision was started on 2026-12-21 and its time is not entered yet; the CPU time of each stage and build is in the verification document, section 8 | `.ci/run` |
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 369,543 cells, 89,936 um2 with 106 macros; setup -71 ps with ideal clocks (69 endpoints below zero), +7 ps by the layout estimate, hold +3 ps; Gray-coded crossings timed and met (+1,552 ps setup, +31 ps hold) | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass, control outputs known from the second clock edge in reset (netlist of an earlier revision, before the servo grid, the PPS output across steps and the last timing changes) | `make gls` |
 | Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC | every net routed, no DRC violation, no negative slack | 233,429 of 233,429 nets routed, 0 violations, WC setup +148 ps and hold +31 ps, BC setup +556 ps and hold +7 ps, with a corrected register-file abstract (RTL before the last timing changes) | `make pnr-reduced` |
@@ -114,6 +114,6 @@ Each line gives an issue and its reason.
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
 - The Gray-coded crossings are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`. The storage paths of the lane FIFOs stay false, which relies on the write pointer crossing after the data.
 - The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
-- CI misses its two-core target. On two cores the run had not finished after 80 minutes, most of it spent compiling the eight Verilator builds of the top-level testbench (about 8 CPU minutes each), so it would take well over 90 minutes. Whether it stays under CI's limit of 120 minutes on two cores was not measured.
+- CI may miss its two-core target. Before this change a two-core run had not finished after 80 minutes. The stages now run one after another with the longest chains first and six of the eight top-level models at -O0, but no two-core run of this revision had ended when this was written, and the eight-core time of the new order was not measured either. Each top-level build still costs 5 to 11 CPU minutes, nearly all of it the C++ compiler on the testbench's initial block, which Verilator emits as one coroutine of about 220,000 lines.
 - The frame check sequence is not checked. A lane slip between two markers delivers frames without `err` until the slipped lane's next marker position, as the interface specification, section 1, states.
 - Local parameters are not aligned in columns where the formatter's output differs from the house style.
