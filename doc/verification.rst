@@ -668,8 +668,10 @@ runs                                             stopped at its limit, so its fu
 Mutants, 36 and their baselines     123          ``make mutants``
 Top-level build, -O0, coverage      542 (284     ``verilator --binary`` of ``tb_top`` at
                                     user)        2 ports, depth 64
-Top-level build, -O1, no coverage   over 605     the same without coverage, C++ of the
-                                                 model alone, stopped unfinished
+Top-level build, -O1, no coverage   over 781     the same without coverage, C++ of the
+                                    (561 user)   model alone, stopped unfinished
+Verilator run, ``end_to_end``,      93           the -O0 model above, seed 3
+2 ports, -O0
 Unit build (``tb_ram``), -O1        41           ``dv/run_tests.py --only ram``
 Simulator run, ``smoke``            10           ``dv/run_tests.py --only smoke_.*``
 =================================== ============ ========================================
