@@ -88,6 +88,35 @@ module mtsu_fifo #(
     int'(count_q) <= DEPTH);
   a_out_known: assert property (@(posedge clk) disable iff (!rst_n)
     out_valid |-> !$isunknown(out_data));
+  // Entries from the head on, for checks outside the FIFO. Lint sees no
+  // reader of them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DEPTH-1:0][WIDTH-1:0] slots;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      slots[j] = mem_pad[ADDR_W'((int'(rd_q) + j) % DEPTH)];
+    end
+  end
+
+  a_pointers: assert property (@(posedge clk) disable iff (!rst_n)
+    int'(rd_q) < DEPTH && int'(wr_q) == (int'(rd_q) + int'(count_q)) % DEPTH);
+`endif
+
+`ifdef FORMAL
+  // entries from the head on, for checks outside the FIFO
+  logic [DEPTH-1:0][WIDTH-1:0] slots;
+
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      slots[j] = mem_pad[ADDR_W'((int'(rd_q) + j) % DEPTH)];
+    end
+  end
+
+  f_count_range: assert property (@(posedge clk) !rst_n || int'(count_q) <= DEPTH);
+  f_pointers: assert property (@(posedge clk)
+    !rst_n || (int'(rd_q) < DEPTH && int'(wr_q) == (int'(rd_q) + int'(count_q)) % DEPTH));
 `endif
 
 endmodule

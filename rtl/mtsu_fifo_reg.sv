@@ -138,6 +138,46 @@ module mtsu_fifo_reg #(
   ));
   a_out_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_data));
+  // Entries from the head on, for checks outside the FIFO. Lint sees no
+  // reader of them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DEPTH-1:0][WIDTH-1:0] slots;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    slots[0] = head_q;
+    for (int j = 1; j < DEPTH; j++) begin
+      slots[j] = tail_pad[ADDR_W'((int'(rd_q)+j-1)%TAIL_DEPTH)];
+    end
+  end
+
+  a_tail_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(rd_q) < TAIL_DEPTH
+    && int'(wr_q) == (int'(rd_q) + $countones(
+      fill_q[DEPTH-1:1]
+  )) % TAIL_DEPTH);
+`endif
+
+`ifdef FORMAL
+  // entries from the head on, for checks outside the FIFO
+  logic [DEPTH-1:0][WIDTH-1:0] slots;
+
+  always_comb begin
+    slots[0] = head_q;
+    for (int j = 1; j < DEPTH; j++) begin
+      slots[j] = tail_pad[ADDR_W'((int'(rd_q)+j-1)%TAIL_DEPTH)];
+    end
+  end
+
+  f_fill_code :
+  assert property (@(posedge clk) !rst_n || ((fill_q & (fill_q + 1'b1)) == '0));
+  f_tail_pointers :
+  assert property (@(posedge clk)
+    !rst_n || (int'(rd_q) < TAIL_DEPTH
+    && int'(wr_q) == (int'(rd_q) + $countones(
+      fill_q[DEPTH-1:1]
+  )) % TAIL_DEPTH));
 `endif
 
 endmodule

@@ -271,6 +271,37 @@ module mtsu_frame_commit
   ) == int'(rec_count) + int'(fetch_inflight_q) + int'(desc_we_q));
   a_stamp_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) <= STAMP_DEPTH);
+  a_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(fetch_ptr_q[DESC_ADDR_W-1:0]) < CFG.desc_depth
+    && int'(commit_ptr_q[DESC_ADDR_W-1:0]) < CFG.desc_depth);
+`endif
+
+`ifdef FORMAL
+  function automatic int f_distance(input logic [DESC_ADDR_W:0] from_ptr,
+                                    input logic [DESC_ADDR_W:0] to_ptr);
+    int distance;
+    distance = int'(to_ptr[DESC_ADDR_W-1:0]) - int'(from_ptr[DESC_ADDR_W-1:0]);
+    if (to_ptr[DESC_ADDR_W] != from_ptr[DESC_ADDR_W]) begin
+      distance += CFG.desc_depth;
+    end
+    return distance;
+  endfunction
+
+  f_pointer_range :
+  assert property (@(posedge clk)
+    !rst_n || (int'(fetch_ptr_q[DESC_ADDR_W-1:0]) < CFG.desc_depth
+    && int'(commit_ptr_q[DESC_ADDR_W-1:0]) < CFG.desc_depth));
+  f_fetch_range :
+  assert property (@(posedge clk) !rst_n || (f_distance(
+      fetch_ptr_q, end_ptr
+  ) >= 0 && f_distance(
+      fetch_ptr_q, end_ptr
+  ) <= CFG.desc_depth));
+  f_commit_range :
+  assert property (@(posedge clk) !rst_n || f_distance(
+      commit_ptr_q, fetch_ptr_q
+  ) == int'(rec_count) + int'(fetch_inflight_q) + int'(desc_we_q));
 `endif
 
 endmodule

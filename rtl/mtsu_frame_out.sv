@@ -266,6 +266,71 @@ module mtsu_frame_out
   a_user_rsvd :
   assert property (@(posedge clk) disable iff (!rst_n)
     axis_req.tvalid |-> axis_req.tuser.rsvd == '0);
+
+  // descriptors reserved by the writer, counted along their way to the reader
+  function automatic int ring_distance(input logic [DESC_ADDR_W:0] from_ptr,
+                                       input logic [DESC_ADDR_W:0] to_ptr);
+    int distance;
+    distance = int'(to_ptr[DESC_ADDR_W-1:0]) - int'(from_ptr[DESC_ADDR_W-1:0]);
+    if (to_ptr[DESC_ADDR_W] != from_ptr[DESC_ADDR_W]) begin
+      distance += CFG.desc_depth;
+    end
+    return distance;
+  endfunction
+
+  int desc_owed;
+
+  always_comb begin
+    desc_owed = int'(u_writer.end_we_q) + ring_distance(u_commit.fetch_ptr_q, end_ptr) +
+        int'(u_commit.fetch_inflight_q) + int'(u_commit.rec_count) + int'(u_commit.desc_we_q) +
+        ring_distance({u_reader.rd_lap_q, u_reader.rd_idx_q}, commit_ptr);
+    for (int j = 0; j < u_writer.QUEUE_DEPTH; j++) begin
+      if ((j < int'(u_writer.qcount_q)) && u_writer.queue_slots[j].last
+          && u_writer.queue_slots[j].publish) begin
+        desc_owed++;
+      end
+    end
+  end
+
+  a_desc_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(u_writer.desc_used_q) == desc_owed);
+  a_reader_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_distance(
+      {u_reader.rd_lap_q, u_reader.rd_idx_q}, commit_ptr
+  ) >= 0);
+`endif
+
+`ifdef FORMAL
+  function automatic int f_distance(input logic [DESC_ADDR_W:0] from_ptr,
+                                    input logic [DESC_ADDR_W:0] to_ptr);
+    int distance;
+    distance = int'(to_ptr[DESC_ADDR_W-1:0]) - int'(from_ptr[DESC_ADDR_W-1:0]);
+    if (to_ptr[DESC_ADDR_W] != from_ptr[DESC_ADDR_W]) begin
+      distance += CFG.desc_depth;
+    end
+    return distance;
+  endfunction
+
+  int f_desc_owed;
+
+  always_comb begin
+    f_desc_owed = int'(u_writer.end_we_q) + f_distance(u_commit.fetch_ptr_q, end_ptr) +
+        int'(u_commit.fetch_inflight_q) + int'(u_commit.rec_count) + int'(u_commit.desc_we_q) +
+        f_distance({u_reader.rd_lap_q, u_reader.rd_idx_q}, commit_ptr);
+    for (int j = 0; j < u_writer.QUEUE_DEPTH; j++) begin
+      if ((j < int'(u_writer.qcount_q)) && u_writer.queue_slots[j].last
+          && u_writer.queue_slots[j].publish) begin
+        f_desc_owed++;
+      end
+    end
+  end
+
+  f_desc_reserved :
+  assert property (@(posedge clk) !rst_n || int'(u_writer.desc_used_q) == f_desc_owed);
+  f_reader_range :
+  assert property (@(posedge clk) !rst_n || f_distance(
+      {u_reader.rd_lap_q, u_reader.rd_idx_q}, commit_ptr
+  ) >= 0);
 `endif
 
 endmodule

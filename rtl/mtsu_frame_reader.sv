@@ -276,10 +276,21 @@ module mtsu_frame_reader
   assert property (@(posedge clk) disable iff (!rst_n) desc_inflight_q |-> dfifo_ready);
   a_out_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) beat_inflight_q |-> ofifo_ready);
+  a_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(rd_idx_q) < CFG.desc_depth
+    && (dfifo_valid ? int'(beat_q) <= int'(dfifo_head.last_beat) : beat_q == '0));
   a_first_beat_known :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !$isunknown(
       {dfifo_head.addr, dfifo_head.last_beat}
   ));
+`endif
+
+`ifdef FORMAL
+  f_read_range :
+  assert property (@(posedge clk)
+    !rst_n || (int'(rd_idx_q) < CFG.desc_depth
+    && (dfifo_valid ? int'(beat_q) <= int'(dfifo_head.last_beat) : beat_q == '0)));
 `endif
 
 endmodule

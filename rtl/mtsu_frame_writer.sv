@@ -658,6 +658,93 @@ module mtsu_frame_writer
     in_valid && in.eof && in.sof |-> in.eof_blk < in.sof_blk);
   a_eof_block :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in.eof |-> !in.dv[in.eof_blk]);
+
+  // queue entries from the head on, for checks outside the writer
+  entry_t [QUEUE_DEPTH-1:0] queue_slots;
+
+  always_comb begin
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      queue_slots[j] = queue_q[qrd_q+QPTR_W'(j)];
+    end
+  end
+
+  a_queue_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(qcount_q) <= QUEUE_DEPTH
+    && int'(qwr_q) == (int'(qrd_q) + int'(qcount_q)) % QUEUE_DEPTH);
+  a_state_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q inside {FR_IDLE, FR_OPEN, FR_DROP});
+  a_alloc_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(alloc_q) < CFG.frame_words && int'(first_q) < CFG.frame_words);
+  a_open_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == FR_OPEN |-> int'(alloc_q) == (int'(first_q) + int'(beats_q)) % CFG.frame_words
+                           && int'(beats_q) <= int'(used_q));
+  a_drop_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == FR_DROP |-> alloc_q == first_q);
+  a_open_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == FR_OPEN |-> max_q >= MIN_MAX_LEN
+                           && left_q + beats_q == BEATS_W'(({1'b0, max_q} + (LEN_W + 1)'(31)) >> 5));
+  a_open_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == FR_OPEN && !over_q |-> len_q <= {1'b0, max_q}
+                                      && len_q == (LEN_W + 1)'({beats_q, fill_q, 3'b000}));
+  a_over_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == FR_OPEN && over_q |-> left_q == '0
+                                     || int'({beats_q, fill_q, 3'b000}) > int'(max_q));
+`endif
+
+`ifdef FORMAL
+  // queue entries from the head on, for checks outside the writer
+  entry_t [QUEUE_DEPTH-1:0] queue_slots;
+
+  always_comb begin
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      queue_slots[j] = queue_q[qrd_q+QPTR_W'(j)];
+    end
+  end
+
+  f_queue_pointers :
+  assert property (@(posedge clk)
+    !rst_n || (int'(qcount_q) <= QUEUE_DEPTH
+    && int'(qwr_q) == (int'(qrd_q) + int'(qcount_q)) % QUEUE_DEPTH));
+  f_state_code :
+  assert property (@(posedge clk) !rst_n || (state_q inside {FR_IDLE, FR_OPEN, FR_DROP}));
+  f_alloc_range :
+  assert property (@(posedge clk)
+    !rst_n || (int'(alloc_q) < CFG.frame_words && int'(first_q) < CFG.frame_words));
+  f_open_alloc :
+  assert property (@(posedge clk)
+    !rst_n || state_q != FR_OPEN
+    || (int'(alloc_q) == (int'(first_q) + int'(beats_q)) % CFG.frame_words
+    && int'(beats_q) <= int'(used_q)));
+  f_drop_alloc :
+  assert property (@(posedge clk) !rst_n || state_q != FR_DROP || alloc_q == first_q);
+  f_open_limit :
+  assert property (@(posedge clk)
+    !rst_n || state_q != FR_OPEN || (max_q >= MIN_MAX_LEN
+    && left_q + beats_q == BEATS_W'(({1'b0, max_q} + (LEN_W + 1)'(31)) >> 5)));
+  f_open_length :
+  assert property (@(posedge clk)
+    !rst_n || state_q != FR_OPEN || over_q || (len_q <= {1'b0, max_q}
+    && len_q == (LEN_W + 1)'({beats_q, fill_q, 3'b000})));
+  f_over_length :
+  assert property (@(posedge clk)
+    !rst_n || state_q != FR_OPEN || !over_q || left_q == '0
+    || int'({beats_q, fill_q, 3'b000}) > int'(max_q));
+  f_buf_count :
+  assert property (@(posedge clk) !rst_n || int'(used_q) <= CFG.frame_words);
+  f_desc_count :
+  assert property (@(posedge clk) !rst_n || int'(desc_used_q) <= CFG.desc_depth);
+  f_fill_copy :
+  assert property (@(posedge clk) !rst_n || fill_sel_q == fill_q);
+  f_left_decode :
+  assert property (@(posedge clk)
+    !rst_n || (left_some_q == (left_q != '0) && left_pair_q == (left_q[BEATS_W-1:1] != '0)));
 `endif
 
 endmodule
