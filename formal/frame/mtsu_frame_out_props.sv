@@ -9,7 +9,8 @@ module mtsu_frame_out_props
     parameter int FRAME_WORDS = 256,
     parameter int DESC_DEPTH  = 64,
     parameter int LEN_MAX     = 128,
-    parameter int START_BOUND = 5
+    parameter int START_BOUND = 5,
+    parameter int STAMP_LAG   = 64
 ) (
 `ifdef FORMAL
     input logic                   clk,
@@ -23,6 +24,7 @@ module mtsu_frame_out_props
     input logic                   eof_cancel_in,
     input logic                   sof_in,
     input logic [            1:0] sof_blk_in,
+    input logic                   pick,
     input logic                   stamp_valid,
     input logic                   tready
 `endif
@@ -53,6 +55,7 @@ module mtsu_frame_out_props
   logic                   eof_cancel_in;
   logic                   sof_in;
   logic [            1:0] sof_blk_in;
+  logic                   pick;
   logic                   stamp_valid;
   logic                   tready;
   logic [      NUM_W-1:0] tag_in;
@@ -63,19 +66,16 @@ module mtsu_frame_out_props
   // Tagged frame and frame limit
   // ==========================================================================
 
-  // The frame whose start number equals tag_q is followed through the unit.
-  // The proof leaves tag_q and max_len_q unreset, which makes them free
-  // constants.
-  logic [NUM_W-1:0] tag_q;
+  // The first frame started with pick high after reset is followed through
+  // the unit, so any frame can be the followed one however long the run.
+  // The proof leaves max_len_q unreset, which makes it a free constant.
   logic [LEN_W-1:0] max_len_q;
 
 `ifdef FORMAL
   always_ff @(posedge clk) begin
-    tag_q     <= tag_q;
     max_len_q <= max_len_q;
   end
 `else
-  assign tag_q     = tag_in;
   assign max_len_q = max_len_in;
 `endif
 
@@ -91,6 +91,7 @@ module mtsu_frame_out_props
   logic             open_after_q;
   logic [SUM_W-1:0] sum_q;
   logic             t_started_q;
+  logic [NUM_W-1:0] t_num_q;
 
   logic             sof_tag;
   logic [      2:0] new_blocks;
@@ -100,7 +101,11 @@ module mtsu_frame_out_props
   logic             ends;
   dec_word_t        word;
 
-  assign sof_tag = sof_in && (count_q == tag_q);
+`ifndef FORMAL
+  assign pick = (count_q == tag_in);
+`endif
+
+  assign sof_tag = sof_in && pick && !t_started_q;
   assign ends    = in_valid && eof_in && open_q;
 
   always_comb begin
@@ -146,15 +151,19 @@ module mtsu_frame_out_props
   // fraction field carries the same two marks as the data lanes.
   logic   [NUM_W-1:0] stamp_count_q;
   logic               stamp_after_q;
+  logic               stamp_tag;
+  logic   [NUM_W-1:0] stamps_owed;
   stamp_t             stamp;
   logic               stamp_owed;
 
-  assign stamp_owed = (stamp_count_q != count_q);
+  assign stamps_owed = count_q - stamp_count_q;
+  assign stamp_owed  = (stamps_owed != '0);
+  assign stamp_tag   = t_started_q && !stamp_after_q && (stamp_count_q == t_num_q);
 
   always_comb begin
     stamp        = '0;
     stamp.num    = stamp_count_q;
-    stamp.frac   = {14'd0, stamp_after_q, stamp_count_q == tag_q};
+    stamp.frac   = {14'd0, stamp_after_q, stamp_tag};
     stamp.status = STAT_VALID;
   end
 
@@ -244,6 +253,7 @@ module mtsu_frame_out_props
       open_after_q  <= 1'b0;
       sum_q         <= '0;
       t_started_q   <= 1'b0;
+      t_num_q       <= '0;
       stamp_count_q <= '0;
       stamp_after_q <= 1'b0;
       word_tag_q    <= 1'b0;
@@ -283,11 +293,14 @@ module mtsu_frame_out_props
           sum_q        <= SUM_W'({new_blocks, 3'b000});
           count_q      <= count_q + 1'b1;
           t_started_q  <= t_started_q || sof_tag;
+          if (sof_tag) begin
+            t_num_q <= count_q;
+          end
         end
       end
       if (stamp_valid) begin
         stamp_count_q <= stamp_count_q + 1'b1;
-        stamp_after_q <= stamp_after_q || (stamp_count_q == tag_q);
+        stamp_after_q <= stamp_after_q || stamp_tag;
       end
 
       // drops
@@ -351,6 +364,26 @@ module mtsu_frame_out_props
 
   assign t_whole_ok = !fire || !t_out_q || beat_tag;
 
+  // Tracking invariants. They hold from reset on and narrow the states from
+  // which an induction step may start.
+  logic track_ok;
+  logic out_ok;
+
+  assign track_ok = (t_started_q || (!open_tag_q && !open_after_q && !t_ended_q && !t_dropped_q))
+                 && (!open_tag_q || (open_q && !t_ended_q))
+                 && (!open_after_q || (open_q && t_started_q))
+                 && (!t_ended_q || (int'(t_len_q) <= LEN_MAX && (t_quiet_q || t_len_q != '0)))
+                 && (!word_tag_q || t_started_q) && (!word_tag_d2_q || t_started_q);
+
+  assign out_ok = (t_ended_q || (!t_out_q && !t_done_q))
+               && !(t_out_q && t_done_q)
+               && (!t_out_q || !out_first_q)
+               && (!t_done_q || (t_beats_q == t_beats_all))
+               && (!t_out_q || (t_beats_q < t_beats_all && t_beats_q != '0))
+               && (t_out_q || t_done_q || (t_beats_q == '0))
+               && (!after_out_q || t_done_q || t_dropped_q || t_quiet_q)
+               && (int'(pending_q) <= 2 * DESC_DEPTH + 8);
+
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -365,6 +398,8 @@ module mtsu_frame_out_props
   assume property (@(posedge clk) !rst_n || legal_word);
   f_stamp_owed :
   assume property (@(posedge clk) !rst_n || !stamp_valid || stamp_owed);
+  f_stamp_lag :
+  assume property (@(posedge clk) int'(stamps_owed) <= STAMP_LAG);
   f_len_range :
   assume property (@(posedge clk) int'(max_len_q) <= LEN_MAX);
 
@@ -400,6 +435,12 @@ module mtsu_frame_out_props
   f_start_bound :
   assert property (@(posedge clk) !rst_n || (int'(wait_q) < START_BOUND));
 
+  // tracking invariants
+  f_track :
+  assert property (@(posedge clk) !rst_n || track_ok);
+  f_out_track :
+  assert property (@(posedge clk) !rst_n || out_ok);
+
   // reach of the bounded run
   c_tag_delivered :
   cover property (@(posedge clk) rst_n && t_done_q);
@@ -427,6 +468,10 @@ module mtsu_frame_out_props
     fire_first && beat_after |-> t_done_q || t_dropped_q || t_quiet_q);
   a_drop_once :
   assert property (@(posedge clk) disable iff (!rst_n) drop && word_tag_d2_q |-> !t_dropped_q);
+  a_track :
+  assert property (@(posedge clk) disable iff (!rst_n) track_ok);
+  a_out_track :
+  assert property (@(posedge clk) disable iff (!rst_n) out_ok);
   a_start_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     not ((pending_q != '0 && tready && !axis_req.tvalid) [* START_BOUND]));
