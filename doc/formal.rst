@@ -168,9 +168,11 @@ mark_inside          The marked word, while unread, lies between the two pointer
 ----------------
 
 Frame starts are numbered from zero after each reset, as the decoder numbers
-them, and the frame whose number equals a free constant is followed through
-the unit. Every data lane carries two marks in its low bits: one for a lane
-of the followed frame and one for a lane of a frame started after it. The
+them. The first frame whose start comes with the free input ``pick`` high is
+followed through the unit, so any frame can be the followed one, however
+many frames come before it. Every data lane carries two marks in its low
+bits: one for a lane of the followed frame and one for a lane of a frame
+started after it. The
 stamp of start n is presented in start order, never before its start, with
 status valid and the same two marks in its ``frac`` field. The expected
 length of the followed frame is rebuilt from its input words and cut at the
@@ -210,6 +212,51 @@ after their last beats. The bound is tight, because a bound of 4 cycles
 fails ``start_bound`` in the simulation run, and the cover run below reaches
 a wait of 4 cycles.
 
+3.6 Frame output invariants
+---------------------------
+
+The following invariants were written for an unbounded proof of the frame
+output. Each is a property of the bounded proof as well, and runs as
+concurrent SVA in the simulator. Those on the state of one unit stand at the
+end of that unit, and the cross-unit count stands at the end of
+``mtsu_frame_out``. The following table lists them.
+
+====================== ================== ==============================================
+Invariant              Unit               Statement
+====================== ================== ==============================================
+pointers               ``mtsu_fifo``      The write pointer is the read pointer plus the
+                                          count, modulo DEPTH
+tail_pointers          ``mtsu_fifo_reg``  The fill code is a thermometer, and the tail
+                                          write pointer is the read pointer plus the
+                                          entries behind the head
+queue_pointers         writer             Write queue count and pointers agree
+state_code             writer             The frame state is a named state
+alloc_range            writer             Allocation and first-word pointers lie in the
+                                          buffer
+open_alloc             writer             While a frame is open, the allocation pointer
+                                          is its first word plus its beats, and its
+                                          beats do not exceed the buffer occupancy
+drop_alloc             writer             While a frame is dropped, the allocation
+                                          pointer stands at its first word
+open_limit             writer             Beats written and beats left add up to the
+                                          frame limit in beats
+open_length            writer             Below the limit, the length is the beats and
+                                          the lanes held, in bytes
+over_length            writer             Past the limit, no beat is left or the lanes
+                                          already exceed the limit
+pointer_range          committer          Fetch and commit indices lie in the queue
+read_range             reader             The descriptor index lies in the queue, and
+                                          the beat index within the head frame
+desc_reserved          ``mtsu_frame_out`` Descriptors reserved by the writer equal the
+                                          records in the write queue, the end record
+                                          queue, the fetch FIFO and the descriptor
+                                          queue on their way to the reader
+track, out_track       harness            The tracking state of the followed frame is
+                                          consistent (started before it ends, its
+                                          beat count within its length, a newer frame
+                                          out only after it)
+====================== ================== ==============================================
+
 4. Assumptions and abstractions
 ===============================
 
@@ -226,8 +273,10 @@ The proofs assume the following of the environment.
   earlier block, a sof comes with an eof whenever a frame is open, and
   ``eof_cancel`` is set exactly on a frame without a data byte. Starts are
   numbered from zero after reset, and each start gets one stamp, in start
-  order and never before its start. The maximum frame length is constant
-  and at most 96 bytes.
+  order and never before its start. At most 64 stamps are owed at any time,
+  which the stamp calculator's limit of 64 cycles from a start to its stamp
+  (Melfi-TSU Microarchitecture, section 3.6) implies at one start per
+  cycle. The maximum frame length is constant and at most 96 bytes.
 
 The decoder proof cuts out ``mtsu_descrambler``, so its outputs are free and
 any block may decode to any type in any cycle, the first block after a
@@ -252,35 +301,54 @@ reaches a dropped followed frame in cycle 8, a start wait of 4 cycles in
 cycle 15 and the last beat of a delivered followed frame in cycle 16. It does
 not reach a newer frame on the stream after a delivered or dropped followed
 frame, so ``order`` is checked by the simulation run alone, and few frames
-fit in the bound. The prover was also run unbounded (ABC PDR)
-for several minutes without an answer, and each further cycle of the bound
-takes about four times as long as the one before. The simulation run of the
-same harness covers long traffic (6. Results). The data bits of a frame other
-than its two marks, the ``err`` flag and the parity path are not checked
-here. The frame output unit test covers them.
+fit in the bound. The simulation run of the same harness covers long traffic
+(6. Results). The data bits of a frame other than its two marks, the ``err``
+flag and the parity path are not checked here. The frame output unit test
+covers them.
+
+The unbounded proof of the frame output is not closed. Two tasks of the same
+file try it, outside ``make formal``. Task ``prove`` (ABC PDR), run before
+the invariants of section 3.6 were added, gave no answer within a limit of
+25 minutes, of which ABC had about 6 minutes of processor time on the
+shared machine. Task ``induct`` (k-induction, depth 6) passes its base case
+and fails its induction step on ``tag_beat``. The step starts from a state
+that no run from reset reaches: a beat marked as the followed frame's waits
+in the output FIFO before that frame has started, and leaves the unit as a
+last beat whose TKEEP, beat count or ``trunc`` does not match the frame.
+The run took 146 s (77 s of processor time) on the shared machine. Closing
+the induction needs invariants on the content of every store that a frame
+passes through, which are not written yet. They
+are the marks and fields of each entry of the write queue, the frame buffer,
+the end record queue, the fetch FIFO, the descriptor queue, the descriptor
+FIFO, the output FIFO and the stamp FIFO, stated against the followed frame's
+position, together with the buffer occupancy against the frames held. The
+prover cannot name a word of a memory (``read_slang`` refuses an unpacked
+array in an assertion), so the RAM wrappers need a flop stand-in with one
+packed vector for these invariants.
 
 6. Results
 ==========
 
-The following table gives the proof results of one ``make formal`` run. The
-whole target, simulation runs included, took 34 s.
+The following table gives the proof results of one ``make formal`` run, in
+which every proof and simulation run passed. The machine was shared with
+other jobs at a load average above 40 on 8 cores, so the times are long.
+The whole target, simulation runs included, took 4 min 17 s.
 
 ============================= ========== ========
 Proof                         Result     Time
 ============================= ========== ========
-mtsu_fifo, depth3             PASS       1 s
-mtsu_fifo, depth4             PASS       1 s
-mtsu_axil_slave               PASS       19 s
-mtsu_pcs_decode               PASS       9 s
-mtsu_cdc_fifo                 PASS       2 s
-mtsu_frame_out, bmc           PASS       47 s
+mtsu_fifo, depth3             PASS       18 s
+mtsu_fifo, depth4             PASS       4 s
+mtsu_axil_slave               PASS       84 s
+mtsu_pcs_decode               PASS       18 s
+mtsu_cdc_fifo                 PASS       4 s
+mtsu_frame_out, bmc           PASS       127 s
 ============================= ========== ========
 
-The frame output row comes from a later ``make formal`` run on a machine
-shared with other jobs, in which every proof and simulation run passed. That
-run took 107 s in all and 80 s of processor time. In an earlier run on the
-same machine under heavier load, ``mtsu_axil_slave`` ran past its 120 s
-timeout and failed the target.
+In earlier runs, before the invariants of section 3.6, the whole target
+took 34 s on a lightly loaded machine and the frame output proof 47 s on a
+shared one. In another run under heavy load ``mtsu_axil_slave`` ran past its 120 s timeout
+and failed the target.
 
 The following table gives the simulation runs of the same target, each with
 seed 1. The FIFO harness runs at DEPTH 3, and the frame output harness at

@@ -81,7 +81,7 @@ requirements. The full tables are in `doc/verification.rst`,
 | PPS capture against the true pulse instant | within 50 ps (interface specification, section 8.8) | worst 3.3 ps with an ideal converter, 4.9 ps after calibrating a converter with unequal bins | `make test` (`pps_train`, `tdc_calibration`) |
 | Tests, unit and top level, in both simulators | all pass | 168 passed, 0 failed (16 unit and 68 top-level tests, each in both simulators); 5 directed unit cases of known faults fail in both, as listed below | `make test` |
 | Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 99.1 % of lines (4,227 of 4,267) and 98.8 % of branches (4,833 of 4,890), all 16 cover points hit | `make coverage` |
-| Proofs | all proved | 6 of 6 proved: 5 unbounded (k-induction to depth 16 for the dual-clock FIFO), the frame output bounded at 17 cycles; the same properties pass in the simulator | `make formal` |
+| Proofs | all proved | 6 of 6 proved: 5 unbounded (k-induction to depth 16 for the dual-clock FIFO), the frame output bounded at 17 cycles, its unbounded form not closed (k-induction fails its step); the same properties pass in the simulator | `make formal` |
 | Mutants, one-line RTL faults | every one killed or proved equivalent | 36 killed of 36 | `make mutants` |
 | CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 8 cores: passed in 34 min 50 s (an earlier revision, with the stages side by side); 2 cores: a run of this revision was started on 2026-12-21 and its time is not entered yet; the CPU time of each stage and build is in the verification document, section 8 | `.ci/run` |
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 369,543 cells, 89,936 um2 with 106 macros; setup -71 ps with ideal clocks (69 endpoints below zero), +7 ps by the layout estimate, hold +3 ps; Gray-coded crossings timed and met (+1,552 ps setup, +31 ps hold) | `make synth` |
@@ -110,7 +110,7 @@ Each line gives an issue and its reason.
 - A change of PPS_WIDTH about 13 cycles before a rise gives a pulse of neither width (design review 4.7, `tod_width_change` fails).
 - A software step in the handshake cycle of a sample does not cancel a step that the update of that sample decides, so the offset is corrected twice (design review 4.8, `servo_step_at_sample` fails).
 - Samples captured between a software step request and its landing carry the old offset and are used as the first sample after the step. With SERVO_STEP_COUNT of 1 such a sample can cause a second step.
-- The frame output proof is bounded at 17 cycles from reset. Delivery in order of a frame that follows the one tracked is reached only in the simulator run of the same properties.
+- The frame output proof is bounded at 17 cycles from reset. Delivery in order of a frame that follows the one tracked is reached only in the simulator run of the same properties. Its unbounded form is not closed: k-induction fails its step from an unreachable state, because the content of the frame stores has no invariants yet (formal proofs, section 5).
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
 - The Gray-coded crossings are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`. The storage paths of the lane FIFOs stay false, which relies on the write pointer crossing after the data.
 - The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
