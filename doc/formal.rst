@@ -329,20 +329,21 @@ packed vector for these invariants.
 6. Results
 ==========
 
-The following table gives the proof results of one ``make formal`` run, in
-which every proof and simulation run passed. The machine was shared with
-other jobs at a load average above 40 on 8 cores, so the times are long.
-The whole target, simulation runs included, took 4 min 17 s.
+The following table gives the proof results of one ``make formal`` run with
+three proofs side by side (``FORMAL_JOBS=3``), in which every proof and
+simulation run passed. The machine was shared with other jobs at a load
+average above 30 on 8 cores, so the times are long. The whole target,
+simulation runs included, took 3 min 24 s.
 
 ============================= ========== ========
 Proof                         Result     Time
 ============================= ========== ========
-mtsu_fifo, depth3             PASS       18 s
-mtsu_fifo, depth4             PASS       4 s
-mtsu_axil_slave               PASS       84 s
-mtsu_pcs_decode               PASS       18 s
-mtsu_cdc_fifo                 PASS       4 s
-mtsu_frame_out, bmc           PASS       127 s
+mtsu_fifo, depth3             PASS       26 s
+mtsu_fifo, depth4             PASS       6 s
+mtsu_axil_slave               PASS       115 s
+mtsu_pcs_decode               PASS       40 s
+mtsu_cdc_fifo                 PASS       6 s
+mtsu_frame_out, bmc           PASS       171 s
 ============================= ========== ========
 
 In earlier runs, before the invariants of section 3.6, the whole target
