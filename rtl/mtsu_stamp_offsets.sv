@@ -156,6 +156,11 @@ module mtsu_stamp_offsets
   logic                                 walk_start;
   logic                                 seq_ok_q;
   logic    [    PCS_W-1:0]              next_lane_q;
+  logic                                 below_cand;
+  logic                                 below_min;
+  logic                                 cand_wins;
+  logic                                 cand_valid_q;
+  logic    [    OFS_W-1:0]              cand_q;
   logic    [    OFS_W-1:0]              min_q;
   logic    [  DEPTH_W-1:0]              dmax_q;
   status_e                              acc_status_q;
@@ -184,21 +189,42 @@ module mtsu_stamp_offsets
     end
   end
 
-  // extremes and status of the round, qualified by seq_ok_q
+  // The running minimum takes two cycles. A lower value is held as the
+  // candidate and written to min_q in the next cycle, which keeps the compare
+  // and the 32-bit load in separate cycles. While a candidate is pending the
+  // next lane is compared with it instead of min_q.
+  assign below_cand = $signed(rel) < $signed(cand_q);
+  assign below_min  = $signed(rel) < $signed(min_q);
+  assign cand_wins  = (collect_lane == '0) || (cand_valid_q ? below_cand : below_min);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cand_valid_q <= 1'b0;
       min_q        <= '0;
+    end else begin
+      cand_valid_q <= collect && cand_wins;
+      if (cand_valid_q) begin
+        min_q <= cand_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (collect) begin
+      cand_q <= collect_rel;
+    end
+  end
+
+  // deepest marker and status of the round, qualified by seq_ok_q
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       dmax_q       <= '0;
       acc_status_q <= STAT_INVALID;
     end else if (collect) begin
       if (collect_lane == '0) begin
-        min_q        <= '0;
         dmax_q       <= rel_depth_q[1];
         acc_status_q <= rel_status_q[1];
       end else begin
-        if ($signed(rel) < $signed(min_q)) begin
-          min_q <= rel;
-        end
         if (rel_depth_q[1] > dmax_q) begin
           dmax_q <= rel_depth_q[1];
         end
@@ -450,6 +476,9 @@ module mtsu_stamp_offsets
   )));
   a_min_not_positive :
   assert property (@(posedge clk) disable iff (!rst_n) (phase_q == WALK) |-> $signed(min_q) <= 0);
+  a_min_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (walk2_valid_q || walk3_valid_q) |-> !cand_valid_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
