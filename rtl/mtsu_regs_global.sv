@@ -173,22 +173,20 @@ module mtsu_regs_global
   logic      [       SEC_W-1:0]               step_sec_q;
   logic                                       step_neg_q;
   logic      [       IRQ_W-1:0]               irq_mask_q;
-  logic      [MARKER_IDX_W-1:0]               wr_marker;
   logic      [      DATA_W-1:0]               wr_old;
   logic      [      DATA_W-1:0]               wr_new;
 
   logic      [MARKER_SLOTS-1:0][MARKER_W-1:0] marker_pad;
+  logic      [   PCS_LANES-1:0][  DATA_W-1:0] marker_new;
 
   // the table padded to the index range, so no read passes its end
   assign marker_pad = {{(MARKER_SLOTS - PCS_LANES) * MARKER_W{1'b0}}, marker_q};
-  assign wr_marker  = wr_word[MARKER_IDX_W-1:0];
   assign wr_new     = merge(wr_old, wr_data, wr_strb);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_cfg_q      <= LANE_CFG_DEFAULT;
       interval_q      <= INTERVAL_W'(16384);
-      marker_q        <= '0;
       trk_cfg_q       <= TRK_CFG_DEFAULT;
       tod_cfg_q       <= TOD_CFG_DEFAULT;
       rate_stage_q    <= TOD_CFG_DEFAULT.rate[RATE_LO_W-1:0];
@@ -257,13 +255,30 @@ module mtsu_regs_global
           end
         end
         default: begin
-          for (int m = 0; m < PCS_LANES; m++) begin
-            if (wr_word == W_MARKER_FIRST + WORD_W'(m)) begin
-              marker_q[m] <= wr_new[MARKER_W-1:0];
-            end
-          end
+          // marker words are written by the table below
         end
       endcase
+    end
+  end
+
+  // Marker table, outside the case above so that each entry decodes its own
+  // word. Each entry merges the strobes with its own value, which keeps the
+  // table read out of the write path.
+  always_comb begin
+    for (int m = 0; m < PCS_LANES; m++) begin
+      marker_new[m] = merge(DATA_W'(marker_q[m]), wr_data, wr_strb);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_q <= '0;
+    end else begin
+      for (int m = 0; m < PCS_LANES; m++) begin
+        if (wr_en && (wr_word == W_MARKER_FIRST + WORD_W'(m))) begin
+          marker_q[m] <= marker_new[m][MARKER_W-1:0];
+        end
+      end
     end
   end
 
@@ -290,11 +305,7 @@ module mtsu_regs_global
       W_STEP_SEC_LO: wr_old = step_sec_q[SEC_LO_W-1:0];
       W_STEP_SEC_HI: wr_old = DATA_W'(step_sec_q[SEC_W-1:SEC_LO_W]);
       W_STEP_CTRL: wr_old = DATA_W'({step_neg_q, 1'b0});
-      default: begin
-        if ((wr_word >= W_MARKER_FIRST) && (wr_word <= W_MARKER_LAST)) begin
-          wr_old = DATA_W'(marker_pad[wr_marker]);
-        end
-      end
+      default: wr_old = '0;
     endcase
   end
 
