@@ -39,7 +39,9 @@ module mtsu_ref_valid
 
   localparam int NS_INT_W = TB_W - TB_FRAC_W;
   localparam int AMOUNT_W = 33;
-  localparam int SEG_W = 24;
+  // The high segment adds only the top bits of the period and a carry, so
+  // the split lies below the middle of the 48 nanosecond bits.
+  localparam int SEG_W = 20;
   localparam int ADD_HI_W = TB_W - TB_FRAC_W - SEG_W;
 
   // The guard covers the capture and decision datapaths, so a shorter
