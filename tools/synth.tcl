@@ -60,8 +60,16 @@ set_layout_estimate -figures {pin_trees 4}
 # Synthesis
 # ----------------------------------------------------------------------------
 
+# The same inputs give the same netlist at any thread count. SYNTH_SEED
+# draws the gate order anew (0 is the default order), which measures how far
+# a change of the text can move the figures.
+set seed 0
+if {[info exists env(SYNTH_SEED)] && $env(SYNTH_SEED) ne ""} {
+  set seed $env(SYNTH_SEED)
+}
+
 # The inner stages guide the equivalence check and leave the netlist as it is.
-synthesize -effort medium -stages $out_dir/stages
+synthesize -effort medium -seed $seed -stages $out_dir/stages
 
 # ----------------------------------------------------------------------------
 # Reports
