@@ -1124,6 +1124,13 @@ replaces the one in force. A round that is broken (a word missing or out of
 order) gives no set. While a round's last lane is in progress, further marker
 words wait in the queue.
 
+The running minimum takes two cycles per lane, because a 32-bit compare and
+the load of the 32-bit minimum do not fit one cycle at the slow corner. A
+lower value is compared in its own cycle, held as a candidate and loaded in
+the next cycle. A lane that arrives while a candidate is pending is compared
+with the candidate. Lanes may therefore arrive in consecutive cycles, and the
+minimum is settled two cycles after lane 19, before the walk reads it.
+
 The coarse check of lane k passes when
 
   \|O_k − (d_max − d_k) × ``ROUND_TB``\| ≤ 4 × ``ROUND_TB`` (51.2 ns),
@@ -1628,6 +1635,10 @@ specification section 5.9. Their read data are ORed, because an unselected
 unit returns zero. The register map and the outcome of requests that meet
 on one register are given in the interface specification, section 5.
 
+Each MARKER_n entry decodes its own word and merges the write strobes with
+its own value, so a write of the table passes neither the table's read
+multiplexer nor the decode of the other global registers.
+
 The following table lists the ports of ``mtsu_regs`` beyond the bus, the
 configuration structs and the port status.
 
@@ -1888,7 +1899,9 @@ Each computes U = C - X + W in the time base and tests 0 <= U <= 2W, over
 seven cycles. The outcome follows section 8.3 of the interface
 specification. The K-th candidate of an early run is accepted and counted as
 an accept and a reanchor, not as early. X and Y are then updated by adding
-the period at bit 16 in two cycles.
+the period at bit 16 in two cycles, first the low 20 bits of nanoseconds and
+then the upper 28 bits with the carry. The upper part adds only the top 10
+bits of the period, so the split lies below the middle.
 
 A pulse is missing when the time base has passed X + PPS_WINDOW + 33 ns, no
 candidate is open or being decided and the anchor is set. The margin is
