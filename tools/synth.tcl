@@ -68,8 +68,24 @@ if {[info exists env(SYNTH_SEED)] && $env(SYNTH_SEED) ne ""} {
   set seed $env(SYNTH_SEED)
 }
 
+# Synthesis aims at every clock less SYNTH_MARGIN ps of setup uncertainty,
+# because another gate order moves the slack under ideal clocks by about
+# 100 ps. The reports below time the plain constraints.
+set margin 100
+if {[info exists env(SYNTH_MARGIN)] && $env(SYNTH_MARGIN) ne ""} {
+  set margin $env(SYNTH_MARGIN)
+}
+puts "synth: setup margin $margin ps"
+if {$margin > 0} {
+  set_clock_uncertainty -setup $margin [all_clocks]
+}
+
 # The inner stages guide the equivalence check and leave the netlist as it is.
 synthesize -effort medium -seed $seed -stages $out_dir/stages
+
+if {$margin > 0} {
+  unset_clock_uncertainty [all_clocks]
+}
 
 # ----------------------------------------------------------------------------
 # Reports

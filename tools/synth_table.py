@@ -45,15 +45,20 @@ def main():
             rows.append((top, "failed") + ("-",) * 8)
             continue
 
-        note = re.search(r"\[FLOW-040\] (.*)", read(run / "synth.log"))
+        # The note times the clock less the synthesis margin, which is
+        # added back so that the column compares with the others.
+        log = read(run / "synth.log")
+        note = re.search(r"\[FLOW-040\] (.*)", log)
+        margin = re.search(r"^synth: setup margin (\d+) ps", log, re.M)
+        extra = int(margin.group(1)) if margin else 0
         estimate = "-"
         if note:
             spare = re.search(r"met with (\d+) ps", note.group(1))
             miss = re.search(r"(?:missed|short) by (\d+) ps", note.group(1))
             if spare:
-                estimate = spare.group(1)
+                estimate = str(int(spare.group(1)) + extra)
             elif miss:
-                estimate = "-" + miss.group(1)
+                estimate = str(extra - int(miss.group(1)))
 
         slacks = {}
         internal = {}
