@@ -1107,7 +1107,7 @@ registered in six copies, one for each unit-interval segment, and the unit
 interval in two, one for each magnitude segment. The copies carry a keep
 attribute, because synthesis otherwise merges them into one register whose
 bits each drive six products. In the whole design (``make synth``) the
-partial products still miss the clock by up to 15 ps under ideal clocks, on
+partial products still miss the clock by up to 5 ps under ideal clocks, on
 the top bits of an 11 by 6 product.
 
 4.6.3 Offset sets
