@@ -247,10 +247,12 @@ A step requested through STEP_CTRL.ISSUE or by the servo, of any size and
 either sign, applies at a fixed latency. If the ISSUE write takes effect at
 core edge w (section 5.1), or the servo step is issued in the cycle that
 edge w ends (section 5.6), ToD(w + 58) is the last value of the old epoch
-and ToD(w + 59) the first value of the new one. This holds when no other
-step is in progress and edge w comes at least 64 cycles after the release of
-the core reset. A step of size zero caused by a latency or asymmetry write
-has a shorter latency, which is not specified.
+and ToD(w + 59) the first value of the new one. This holds for every step
+that the step logic issues, from the first write that the register port
+accepts after the release of the core reset on, because STEP_CTRL.BUSY
+keeps a second step from being issued before the first has landed. A step
+of size zero caused by a latency or asymmetry write has a shorter latency,
+which is not specified.
 
 7.3 Snapshot
 ------------
@@ -264,16 +266,28 @@ The other snapshot registers return the captured copy.
 7.4 PPS output
 --------------
 
-Ticks fall where the time of day reaches a whole multiple of the reference
-period register in nanoseconds (the period must divide 10^9). ``pps_out``
-rises on core edge n, the last edge before the tick, where ToD(n) < tick <=
-ToD(n) + R(n) counted in nanoseconds and fraction, R(n) being the applied
-rate word. ``pps_code_out`` changes on the same edge to the remaining
-interval, tick - ToD(n), divided by the delay step register and truncated,
-saturating at 255. ``pps_out`` stays high for the PPS width register, which
-must be at least 20 ns, counted on the time base from the tick, and falls on
-the last edge before that instant. A step during the pulse therefore does
-not change its width.
+7.4.1 Ticks and pulses
+~~~~~~~~~~~~~~~~~~~~~~
+
+Ticks fall where the time of day reaches a whole multiple of the period in
+force, in nanoseconds (section 7.4.3). The period must divide 10^9.
+``pps_out`` rises on core edge n, the last edge before the tick, where
+ToD(n) < tick <= ToD(n) + R(n) counted in nanoseconds and fraction, R(n)
+being the applied rate word. ``pps_code_out`` changes on the same edge to
+the remaining interval, tick - ToD(n), divided by the delay step and
+truncated, saturating at 255. ``pps_out`` stays high for the pulse width,
+which must be at least 20 ns, counted on the time base from the tick, and
+falls on the last edge before that instant. A step during the pulse
+therefore does not change its width.
+
+A pulse that rises at edge n takes its width from PPS_WIDTH and its delay
+step from DELAY_STEP as they stand after edge n - 14. A write of either
+register that takes effect at edge n - 14 or earlier applies to that pulse,
+and a later write applies from the next pulse on. Each pulse therefore has
+exactly the old width or the new one.
+
+7.4.2 Ticks across steps
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 A tick is reached only by the rate. A step forward that jumps over a tick,
 or lands exactly on one, gives no pulse for it, and after a step backward
@@ -282,10 +296,52 @@ pulse of its own. Every tick that the time of day reaches after a step
 gives exactly one pulse at its instant with its code, however soon after
 the step it falls. A tick reached while ``pps_out`` is still high from the
 previous tick gives no pulse, and this holds too where a step backward
-makes the time of day reach the same tick again during its pulse. A pulse that ends on the edge on which the
-next tick's pulse rises is not still high, so ``pps_out`` stays high and the
-next pulse starts on that edge. A tick that falls within 200 core cycles
-after the release of the core reset may be skipped.
+makes the time of day reach the same tick again during its pulse. A pulse
+that ends on the edge on which the next tick's pulse rises is not still
+high, so ``pps_out`` stays high and the next pulse starts on that edge. A
+tick that falls within 200 core cycles after the release of the core reset
+may be skipped.
+
+7.4.3 Period changes
+~~~~~~~~~~~~~~~~~~~~
+
+The period in force changes only through a tick search. A search that
+begins in cycle c (the cycle after edge c - 1) takes REF_PERIOD as it
+stands after edge c - 1 and lands on edge c + 58. From that edge on, the
+ticks are the multiples of its period, counted on the time of day of that
+edge, and before it the ticks of the previous search stay in force. A
+search for a step lands on the same edge as the step, so the stepped time
+and its ticks start together. A search that is not for a step changes
+neither the time of day nor the epoch. The following table gives the
+cycles in which searches begin. Edge s is the edge at which a step is
+requested and edge w the edge at which a REF_PERIOD write takes effect, as
+in section 7.2.
+
+======================================= ==========================================
+Cause                                   Search begins in cycle
+======================================= ==========================================
+Release of the core reset               The first cycle after the release
+Step requested at edge s                s + 1
+REF_PERIOD differs from the period of   w + 1 for a write at edge w, or s + 37
+the last search begun                   where w + 1 falls from s + 1 to s + 36 of
+                                        a step requested at edge s
+======================================= ==========================================
+
+A search that begins within 33 cycles after an earlier search that is not
+for a step replaces it, and the earlier one never lands. A search for a
+step is never replaced. The following cases follow from these rules.
+
+* A REF_PERIOD write at edge w with no step near it gives ticks of the old
+  period up to edge w + 58 and of the new period from edge w + 59 on.
+* A step requested at edge s with w < s <= w + 33 replaces the search of
+  the write. The old period stays in force up to edge s + 58, and from edge
+  s + 59 on the stepped time has the ticks of the new period.
+* A REF_PERIOD write at edge w with s < w <= s + 35 waits for the search of
+  the step. The step lands on edge s + 59 with the old period, and the new
+  period takes effect on edge s + 95.
+* A second REF_PERIOD write at edge w2 with w < w2 <= w + 33 replaces the
+  search of the first, so only the second period takes effect, on edge
+  w2 + 59.
 
 7.5 Stamps
 ----------

@@ -52,8 +52,12 @@ LANE_LOCK                       Crosses to each lane clock by handshake and appl
 MARKER_n, MARKER_INTERVAL       At the next block checked by marker lock
 TRK_LOOP, TRK_SETTLE            At the next tracker update
 RATE_HI, NOMINAL_HI, RATE_LIMIT At the next core edge of the time-of-day counter
-REF_PERIOD, PPS_WIDTH,          At the next PPS tick of the output. The reference
-DELAY_STEP                      capture takes REF_PERIOD at once.
+REF_PERIOD                      At the end of a tick search of the PPS output,
+                                59 edges after the write when no step is near it
+                                (section 7.4.3). The reference capture takes it at
+                                once.
+PPS_WIDTH, DELAY_STEP           For each PPS pulse, the value after the edge 14
+                                edges before its rise (section 7.4.1)
 PORT_CTRL, MAX_LEN              At the next frame boundary of the port
 LATENCY, ASYM                   In the stamp conversion stage together with a step
                                 of size zero, so stamps that use the new value
@@ -94,8 +98,8 @@ Offset Name              Access Reset        Fields
 0x048  NOMINAL_LO        RW     0x37A6F4DF   31:0 nominal rate bits 31:0, staged
 0x04C  NOMINAL_HI        RW     0x000001BD   11:0 nominal rate bits 43:32, applies it
 0x050  RATE_LIMIT        RW     0x0B65C6D6   31:0 rate limit (ns per cycle, 40 fraction bits)
-0x054  REF_PERIOD        RW     0x3B9ACA00   29:0 reference period (ns)
-0x058  PPS_WIDTH         RW     0x000186A0   29:0 PPS output width (ns)
+0x054  REF_PERIOD        RW     0x3B9ACA00   29:0 reference period (ns), divides 10^9
+0x058  PPS_WIDTH         RW     0x000186A0   29:0 PPS output width (ns), 20 or more
 0x05C  DELAY_STEP        RW     0x0000028F   15:0 delay-line step (ns, 16 fraction bits)
 0x060  APPLIED_LO        RC     0x00000000   31:0 applied rate bits 31:0, captures APPLIED_HI
 0x064  APPLIED_HI        RO     0x00000000   11:0 applied rate bits 43:32, as captured
@@ -234,9 +238,12 @@ the request holds its own copy. STEP_CTRL.BUSY is set for 64 cycles from
 the cycle of the pulse, and a write of ISSUE while it is set is refused with
 SLVERR and changes nothing. ISSUE reads as zero. The stepped time first
 appears 59 core edges after the edge at which the ISSUE write takes effect
-(section 7.2), so a read whose address is accepted once BUSY has cleared
-sees it. The time-of-day counter holds each step until the PPS output has
-the ticks of the new time (section 7.4), which sets this latency.
+(section 7.2), for every ISSUE write accepted after the release of the core
+reset, so BUSY covers each step from its request to its landing and a read
+whose address is accepted once BUSY has cleared sees it. The time-of-day
+counter holds each step until the PPS output has the ticks of the new time
+(section 7.4.3), which sets this latency. A step also takes the value of
+REF_PERIOD in force after the edge of its request for its ticks.
 
 The servo requests its steps from the same step logic (section 8.7). A
 waiting servo step is issued in the first cycle in which BUSY is clear and
@@ -273,6 +280,9 @@ applied                                           time before the step with the 
                                                   stepped time with the new epoch.
 Write of ISSUE while the previous step is         Refused with SLVERR while BUSY is set. The
 pending                                           pending step is not affected.
+Write of REF_PERIOD and a step within about 35    The step keeps its latency. Which period its
+cycles of each other                              ticks have, and when the new period takes
+                                                  effect, is given in section 7.4.3.
 Access in the first cycle in which the ready      Accepted in that cycle. It sees reset values,
 signals can be high after the core reset          and a write takes effect normally.
 Reads of SNAP_NS from two requests in flight      Each read captures its own cycle, and the later
