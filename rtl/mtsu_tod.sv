@@ -346,6 +346,8 @@ module mtsu_tod
   logic                     real_q;
   logic       [        3:0] gap_q;
   logic                     apply_d_q;
+  logic                     grid_q;
+  logic                     grid_d_q;
 
   logic       [   NS_W-1:0] off_ns_q;
   logic       [  SEC_W-1:0] off_sec_q;
@@ -354,6 +356,7 @@ module mtsu_tod
   logic       [EPOCH_W-1:0] epoch_q;
   logic                     apply;
   logic                     pps_ready;
+  logic                     grid_ready;
 
   logic       [    NSL_W:0] prep_lo;
   logic       [    NSH_W:0] norm_hi;
@@ -381,6 +384,8 @@ module mtsu_tod
       real_q      <= 1'b0;
       gap_q       <= '0;
       apply_d_q   <= 1'b0;
+      grid_q      <= 1'b0;
+      grid_d_q    <= 1'b0;
       off_ns_q    <= '0;
       off_sec_q   <= '0;
       old_ns_q    <= '0;
@@ -388,6 +393,10 @@ module mtsu_tod
       epoch_q     <= '0;
     end else begin
       apply_d_q <= apply;
+
+      // A new PPS grid without a step is switched in where an apply would be
+      grid_q <= grid_ready;
+      grid_d_q <= grid_q;
 
       // Both halves of the seconds are summed every cycle, outside the state
       // decode. Their operands are stable from STP_SEC_LO to STP_SEC_HI.
@@ -585,7 +594,7 @@ module mtsu_tod
       s6_sum_one_q <= '0;
     end else begin
       nrm_new_q <= {apply ? '0 : nrm_new_q[NRM_STAGES-1:1], !apply};
-      nrm_first_q <= {nrm_first_q[NRM_STAGES-1:1], apply_d_q && real_q};
+      nrm_first_q <= {nrm_first_q[NRM_STAGES-1:1], (apply_d_q && real_q) || grid_d_q};
       nrm_tb_q <= {nrm_tb_q[NRM_STAGES-1:1], al_tb};
       nrm_frac_q <= {nrm_frac_q[NRM_STAGES-1:1], al_frac};
       nrm_sec_q <= {nrm_sec_q[3:1], al_sec};
@@ -658,11 +667,12 @@ module mtsu_tod
     end
   end
 
-  // the PPS search waits until reset values have left the pipeline
+  // samples that still hold reset values, which the PPS search replaces
   assign early_restart = (fill_q != '1);
 
   mtsu_tod_pps #(
-      .LEAD(PPS_LEAD)
+      .LEAD    (PPS_LEAD),
+      .NS_RESET(NS_RESET)
   ) u_pps (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -673,12 +683,13 @@ module mtsu_tod
       .frac      (early.frac),
       .tb        (early.tb),
       .restart   (early_restart),
-      .stepped   (nrm_first_q[NRM_STAGES]),
+      .new_grid  (nrm_first_q[NRM_STAGES]),
       .step_start(step_valid),
       .step_ns   (step.ns),
       .step_neg  (step.neg),
       .step_ready(pps_ready),
       .step_apply(apply && real_q),
+      .grid_ready(grid_ready),
       .pps_out   (pps_out),
       .pps_code  (pps_code)
   );
@@ -731,6 +742,9 @@ module mtsu_tod
   a_step_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     step_valid && pend_step_q |-> stp_q == STP_IDLE);
+
+  a_grid_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_d_q |-> !(apply_d_q && real_q));
 
   a_epoch_step :
   assert property (@(posedge clk) disable iff (!rst_n) tod.epoch != $past(

@@ -5,7 +5,8 @@
 module mtsu_tod_pps
   import mtsu_pkg::*;
 #(
-    parameter int LEAD = 16
+    parameter int              LEAD     = 16,
+    parameter logic [NS_W-1:0] NS_RESET = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,13 +19,14 @@ module mtsu_tod_pps
     input logic [FRAC_W-1:0] frac,
     input logic [  TB_W-1:0] tb,
     input logic              restart,
-    input logic              stepped,
+    input logic              new_grid,
 
     input  logic            step_start,
     input  logic [NS_W-1:0] step_ns,
     input  logic            step_neg,
     output logic            step_ready,
     input  logic            step_apply,
+    output logic            grid_ready,
 
     output logic       pps_out,
     output logic [7:0] pps_code
@@ -40,6 +42,7 @@ module mtsu_tod_pps
   localparam int REM_W = 24;
   localparam int DREM_W = 20;
   localparam int DIV_W = 5;
+  localparam int MOVED_W = NS_W + 1;
   localparam int DLY_CODE_W = 8;
   localparam int GRIDS = 2;
 
@@ -50,14 +53,13 @@ module mtsu_tod_pps
   // cycles before a compare sees a rewritten tick
   localparam int SETTLE = 2;
 
-  typedef enum logic [6:0] {
-    PPS_START   = 7'b0000001,
-    PPS_MOVE    = 7'b0000010,
-    PPS_DIV     = 7'b0000100,
-    PPS_LOAD_LO = 7'b0001000,
-    PPS_LOAD_HI = 7'b0010000,
-    PPS_ARMED   = 7'b0100000,
-    PPS_READY   = 7'b1000000
+  typedef enum logic [5:0] {
+    PPS_IDLE    = 6'b000001,
+    PPS_DIV     = 6'b000010,
+    PPS_LOAD_LO = 6'b000100,
+    PPS_LOAD_HI = 6'b001000,
+    PPS_LOAD    = 6'b010000,
+    PPS_READY   = 6'b100000
   } pps_state_e;
 
   // Carry-select add of two 32-bit values, so that one add fits a cycle. The
@@ -85,7 +87,7 @@ module mtsu_tod_pps
   logic              tag;
 
   assign elap = tb[TB_FRAC_W+ELAP_W-1:TB_FRAC_W];
-  assign tag  = stepped ? !cur_q : cur_q;
+  assign tag  = new_grid ? !cur_q : cur_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,6 +103,9 @@ module mtsu_tod_pps
 
   logic       [ GRIDS-1:0][ELAP_W-1:0] tick_q;
   logic       [ GRIDS-1:0][ELAP_W-1:0] tick_next_q;
+  logic       [ GRIDS-1:0][  NS_W-1:0] grid_per_q;
+  logic       [ GRIDS-1:0]             grid_ok_q;
+  logic       [  NS_W-1:0]             per_q;
   logic       [ GRIDS-1:0]             adv;
   logic       [ GRIDS-1:0]             reach;
   logic       [ GRIDS-1:0]             ge;
@@ -155,26 +160,31 @@ module mtsu_tod_pps
     assign adv[g]     = ge_q && (settle_q == '0);
     assign reach[g]   = adv[g] && !ge_prev_q && !chg_q[1];
 
+    // each grid keeps the period of the search that loaded it
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tick_q[g]      <= '0;
         tick_low_q     <= '0;
         tick_next_q[g] <= '0;
+        grid_per_q[g]  <= '0;
+        grid_ok_q[g]   <= 1'b0;
         wr_q           <= 1'b0;
         settle_q       <= 2'(SETTLE);
       end else begin
         // The sum takes two cycles. A rewritten tick waits SETTLE cycles
         // before it can move on, so the sum is ready by then.
-        tick_low_q <= {1'b0, tick_q[g][LO_W-1:0]} + {1'b0, period[LO_W-1:0]};
+        tick_low_q <= {1'b0, tick_q[g][LO_W-1:0]} + {1'b0, grid_per_q[g][LO_W-1:0]};
         tick_next_q[g] <= {
-          tick_q[g][ELAP_W-1:LO_W] + (ELAP_W - LO_W)'(period[NS_W-1:LO_W]) +
+          tick_q[g][ELAP_W-1:LO_W] + (ELAP_W - LO_W)'(grid_per_q[g][NS_W-1:LO_W]) +
               (ELAP_W - LO_W)'(tick_low_q[LO_W]),
           tick_low_q[LO_W-1:0]
         };
         wr_q <= load[g] || adv[g];
         if (load[g]) begin
-          tick_q[g] <= load_val_q;
-          settle_q  <= 2'(SETTLE);
+          tick_q[g]     <= load_val_q;
+          grid_per_q[g] <= per_q;
+          grid_ok_q[g]  <= 1'b1;
+          settle_q      <= 2'(SETTLE);
         end else if (adv[g]) begin
           tick_q[g] <= tick_next_q[g];
           settle_q  <= 2'(SETTLE);
@@ -190,77 +200,74 @@ module mtsu_tod_pps
   // ==========================================================================
 
   // A grid is found from one sample: the next tick lies the period less the
-  // remainder of its nanoseconds past its time base. For a step the sample's
-  // nanoseconds are first moved by the step modulo 10^9, and the other grid
-  // is loaded before the sequencer applies the step.
-  logic              step_pend_q;
-  logic [ELAP_W-1:0] step_add_q;
-  logic [  NS_W-1:0] snap_ns_q;
-  logic [ELAP_W-1:0] div_sub_q;
-  logic [    LO_W:0] snap_low_q;
-  logic [ELAP_W-1:0] snap_elap_q;
-  logic              step_neg_q;
-  logic              for_step_q;
-  logic [ELAP_W-1:0] snap_tb_q;
-  logic [ELAP_W-1:0] snap_end_q;
-  logic [    NS_W:0] moved_q;
-  logic              moved_neg_q;
-  logic [  NS_W-1:0] shift_q;
-  logic [  NS_W-1:0] part_q;
-  logic [ DIV_W-1:0] bit_q;
-  logic              armed_q;
-  logic              take_step;
-  logic [ELAP_W-1:0] moved;
-  logic [  NS_W-1:0] moved_inc;
-  logic [  NS_W-1:0] wrap_down;
-  logic [  NS_W-1:0] wrap_up;
-  logic              over_sec;
-  logic              below_zero;
-  logic [  NS_W-1:0] moved_ns;
-  logic [    NS_W:0] part_sh;
-  logic [ELAP_W-1:0] div_diff;
-  logic [    LO_W:0] load_low_q;
+  // remainder of its nanoseconds past its time base. For a step the sample
+  // is first moved by the step, and the other grid is loaded before the
+  // sequencer applies it. A search for a period change loads the other grid
+  // in the same way and has it switched in at the point a step would be.
+  // A step takes over a search that is not for a step, so its latency holds
+  // from the release of the reset on.
+  logic               step_pend_q;
+  logic [ ELAP_W-1:0] step_add_q;
+  logic               step_neg_q;
+  logic [MOVED_W-1:0] snap_ns_q;
+  logic [ ELAP_W-1:0] snap_elap_q;
+  logic [ ELAP_W-1:0] div_sub_q;
+  logic [     LO_W:0] snap_low_q;
+  logic [ ELAP_W-1:0] snap_tb_q;
+  logic [ ELAP_W-1:0] snap_end_q;
+  logic               for_step_q;
+  logic [   NS_W-1:0] shift_q;
+  logic [   NS_W-1:0] part_q;
+  logic [  DIV_W-1:0] bit_q;
+  logic [     LO_W:0] load_low_q;
+  logic               take_step;
+  logic               take_grid;
+  logic               take;
+  logic [   NS_W-1:0] sample_ns;
+  logic [MOVED_W-1:0] sample_up;
+  logic [ ELAP_W-1:0] moved;
+  logic [MOVED_W-1:0] moved_ns;
+  logic [     NS_W:0] part_sh;
+  logic [ ELAP_W-1:0] div_diff;
 
-  assign take_step = (state_q == PPS_ARMED) && !for_step_q && step_pend_q;
+  // A search for a new period waits for the search of a step in progress
+  assign take_step = step_pend_q && !for_step_q;
+  assign take_grid = !step_pend_q && !for_step_q && (period != per_q);
+  assign take      = take_step || take_grid;
 
-  // nanoseconds moved by the step, then back into the second
-  assign moved = add_split(ELAP_W'(snap_ns_q), step_add_q, 1'b0);
-
-  // The one that completes a negative step is added after the register,
-  // with the wraps. Every candidate adds a constant, so the sign only selects.
-  assign moved_inc = moved_q[NS_W-1:0] + 1'b1;
-  assign wrap_up = moved_q[NS_W-1:0] + NS_W'(NS_PER_SEC + 1);
-  assign wrap_down = moved_q[NS_W-1:0] - NS_W'(NS_PER_SEC);
-  assign over_sec = moved_q >= (NS_W + 1)'(NS_PER_SEC);
-  assign below_zero = moved_q[NS_W] && (moved_q[NS_W-1:0] != '1);
-  assign moved_ns    = moved_neg_q ? (below_zero ? wrap_up : moved_inc)
-                                   : (over_sec ? wrap_down : moved_q[NS_W-1:0]);
+  // A negative step subtracts its nanoseconds from the sample plus 10^9.
+  // The period divides 10^9, so the remainder is that of the moved time and
+  // no wrap into the second is needed. The moved value stays below 2 x 10^9.
+  // Until the pipeline has filled, the reset values stand in, which are a
+  // true sample of the first epoch at time base zero.
+  assign sample_ns = restart ? NS_RESET : ns;
+  assign sample_up = MOVED_W'(sample_ns) + MOVED_W'(NS_PER_SEC);
+  assign moved     = add_split(ELAP_W'(snap_ns_q), step_add_q, step_neg_q);
+  assign moved_ns  = moved[MOVED_W-1:0];
 
   // remainder step, and the tick after the sample
-  assign part_sh = {part_q, shift_q[NS_W-1]};
-  assign div_diff = add_split(ELAP_W'(part_sh), div_sub_q, 1'b1);
+  assign part_sh   = {part_q, shift_q[NS_W-1]};
+  assign div_diff  = add_split(ELAP_W'(part_sh), div_sub_q, 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= PPS_START;
+      state_q     <= PPS_IDLE;
       step_pend_q <= 1'b0;
       step_add_q  <= '0;
-      snap_ns_q   <= '0;
+      step_neg_q  <= 1'b0;
+      snap_ns_q   <= MOVED_W'(NS_RESET);
+      snap_elap_q <= '0;
+      per_q       <= '0;
       div_sub_q   <= '0;
       snap_low_q  <= '0;
-      snap_elap_q <= '0;
-      step_neg_q  <= 1'b0;
-      for_step_q  <= 1'b0;
       snap_tb_q   <= '0;
       snap_end_q  <= '0;
-      moved_q     <= '0;
-      moved_neg_q <= 1'b0;
+      for_step_q  <= 1'b0;
       shift_q     <= '0;
       part_q      <= '0;
       bit_q       <= '0;
       load_low_q  <= '0;
       load_val_q  <= '0;
-      armed_q     <= 1'b0;
     end else begin
       if (step_start) begin
         step_pend_q <= 1'b1;
@@ -268,98 +275,93 @@ module mtsu_tod_pps
         step_neg_q  <= step_neg;
       end else if (take_step) begin
         step_pend_q <= 1'b0;
+        step_add_q  <= '0;
+        step_neg_q  <= 1'b0;
       end
 
-      // A step takes the sample of the cycle before, from local copies that
-      // keep the moved sum off the fanout of the sample bus.
-      snap_ns_q <= ns;
-      snap_elap_q <= elap;
+      // A step takes the sample of the cycle of its request, from local
+      // copies that keep the moved sum off the fanout of the sample bus.
+      snap_ns_q <= (step_start && step_neg) ? sample_up : MOVED_W'(sample_ns);
+      snap_elap_q <= restart ? '0 : elap;
 
       // sample time base plus one period, settled long before the remainder
-      snap_low_q <= {1'b0, snap_tb_q[LO_W-1:0]} + {1'b0, period[LO_W-1:0]};
+      snap_low_q <= {1'b0, snap_tb_q[LO_W-1:0]} + {1'b0, per_q[LO_W-1:0]};
       snap_end_q <= {
-        snap_tb_q[ELAP_W-1:LO_W] + (ELAP_W - LO_W)'(period[NS_W-1:LO_W]) +
+        snap_tb_q[ELAP_W-1:LO_W] + (ELAP_W - LO_W)'(per_q[NS_W-1:LO_W]) +
             (ELAP_W - LO_W)'(snap_low_q[LO_W]),
         snap_low_q[LO_W-1:0]
       };
 
-      // the divider's own copy of the period, off the fanout of the register
-      div_sub_q <= ~ELAP_W'(period);
+      // A step stays in progress until its first sample, so that a search
+      // for a new period starts from the stepped time.
+      if (new_grid && state_q == PPS_IDLE) begin
+        for_step_q <= 1'b0;
+      end
 
-      unique case (state_q)
-        PPS_START: begin
-          if (!restart) begin
-            shift_q    <= ns << 1;
-            snap_tb_q  <= elap;
-            for_step_q <= 1'b0;
-            part_q     <= NS_W'(ns[NS_W-1]);
-            bit_q      <= DIV_W'(NS_W - 2);
-            state_q    <= PPS_DIV;
+      // The period is taken once, and the divider keeps its own copy off
+      // the fanout of the register. The top bit is taken as it is, which
+      // holds for a period of two or more.
+      if (take) begin
+        per_q      <= period;
+        div_sub_q  <= ~ELAP_W'(period);
+        snap_tb_q  <= snap_elap_q;
+        for_step_q <= take_step;
+        shift_q    <= moved_ns[NS_W-1:0];
+        part_q     <= NS_W'(moved_ns[NS_W]);
+        bit_q      <= DIV_W'(NS_W - 1);
+        state_q    <= PPS_DIV;
+      end else begin
+        unique case (state_q)
+          PPS_IDLE: begin
           end
-        end
 
-        PPS_MOVE: begin
-          shift_q <= moved_ns << 1;
-          part_q  <= NS_W'(moved_ns[NS_W-1]);
-          bit_q   <= DIV_W'(NS_W - 2);
-          state_q <= PPS_DIV;
-        end
-
-        // Remainder, one bit a cycle. The top bit is taken as it is, which
-        // holds for a period of two or more.
-        PPS_DIV: begin
-          shift_q <= shift_q << 1;
-          part_q  <= div_diff[ELAP_W-1] ? part_sh[NS_W-1:0] : div_diff[NS_W-1:0];
-          bit_q   <= bit_q - 1'b1;
-          if (bit_q == '0) begin
-            state_q <= PPS_LOAD_LO;
+          // remainder, one bit a cycle
+          PPS_DIV: begin
+            shift_q <= shift_q << 1;
+            part_q  <= div_diff[ELAP_W-1] ? part_sh[NS_W-1:0] : div_diff[NS_W-1:0];
+            bit_q   <= bit_q - 1'b1;
+            if (bit_q == '0) begin
+              state_q <= PPS_LOAD_LO;
+            end
           end
-        end
 
-        // sample time base plus the period less the remainder
-        PPS_LOAD_LO: begin
-          load_low_q <= {1'b0, snap_end_q[LO_W-1:0]} + {1'b0, ~part_q[LO_W-1:0]} + 1'b1;
-          state_q    <= PPS_LOAD_HI;
-        end
-        PPS_LOAD_HI: begin
-          load_val_q <= {
-            snap_end_q[ELAP_W-1:LO_W] + ~(ELAP_W - LO_W)'(part_q[NS_W-1:LO_W]) +
-                (ELAP_W - LO_W)'(load_low_q[LO_W]),
-            load_low_q[LO_W-1:0]
-          };
-          state_q <= PPS_ARMED;
-        end
+          // sample time base plus the period less the remainder
+          PPS_LOAD_LO: begin
+            load_low_q <= {1'b0, snap_end_q[LO_W-1:0]} + {1'b0, ~part_q[LO_W-1:0]} + 1'b1;
+            state_q    <= PPS_LOAD_HI;
+          end
+          PPS_LOAD_HI: begin
+            load_val_q <= {
+              snap_end_q[ELAP_W-1:LO_W] + ~(ELAP_W - LO_W)'(part_q[NS_W-1:LO_W]) +
+                  (ELAP_W - LO_W)'(load_low_q[LO_W]),
+              load_low_q[LO_W-1:0]
+            };
+            state_q <= PPS_LOAD;
+          end
 
-        PPS_ARMED: begin
-          armed_q <= 1'b1;
-          if (for_step_q) begin
+          PPS_LOAD: begin
             state_q <= PPS_READY;
-          end else if (take_step) begin
-            snap_tb_q   <= snap_elap_q;
-            moved_q     <= moved[NS_W:0];
-            moved_neg_q <= step_neg_q;
-            for_step_q  <= 1'b1;
-            state_q     <= PPS_MOVE;
           end
-        end
 
-        // the sequencer applies the step, and its first sample switches grid
-        PPS_READY: begin
-          if (step_apply) begin
-            for_step_q <= 1'b0;
-            state_q    <= PPS_ARMED;
+          // A step waits for the sequencer, whose apply gives the first
+          // sample on the new grid. A period change leaves at once.
+          PPS_READY: begin
+            if (!for_step_q || step_apply) begin
+              state_q <= PPS_IDLE;
+            end
           end
-        end
 
-        default: state_q <= PPS_START;
-      endcase
+          default: state_q <= PPS_IDLE;
+        endcase
+      end
     end
   end
 
-  // the first grid is the current one, a step's grid the other
-  assign load[0] = (state_q == PPS_ARMED) && (for_step_q ? cur_q : !armed_q);
-  assign load[1] = (state_q == PPS_ARMED) && for_step_q && !cur_q;
-  assign step_ready = (state_q == PPS_READY);
+  // the search always loads the grid that is not in use
+  assign load[0]    = (state_q == PPS_LOAD) && cur_q;
+  assign load[1]    = (state_q == PPS_LOAD) && !cur_q;
+  assign step_ready = (state_q == PPS_READY) && for_step_q;
+  assign grid_ready = (state_q == PPS_READY) && !for_step_q;
 
   // ==========================================================================
   // Tick detection
@@ -390,7 +392,7 @@ module mtsu_tod_pps
     end
   end
 
-  assign fire_ok = armed_q && (!high_q || fall_det);
+  assign fire_ok = grid_ok_q[tag_q[2]] && (!high_q || fall_det);
   assign fire    = reach[tag_q[2]] && fire_ok;
 
   // ==========================================================================
@@ -456,6 +458,7 @@ module mtsu_tod_pps
   // is compared like a tick. The width of at least 20 ns keeps the first
   // samples that can reach it behind the target's own latency.
   logic [ELAP_W-1:0] fire_tick_q;
+  logic [  NS_W-1:0] width_q;
   logic              fire_q;
   logic              fire_d_q;
   logic [    LO_W:0] tgt_low_q;
@@ -476,6 +479,7 @@ module mtsu_tod_pps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fire_tick_q  <= '0;
+      width_q      <= '0;
       fire_q       <= 1'b0;
       fire_d_q     <= 1'b0;
       tgt_low_q    <= '0;
@@ -493,15 +497,17 @@ module mtsu_tod_pps
       // target
       fire_q   <= fire;
       fire_d_q <= fire_q;
+      // the width is taken once, with the tick
       if (fire) begin
         fire_tick_q <= tick_q[tag_q[2]];
+        width_q     <= width;
       end
       if (fire_q) begin
-        tgt_low_q <= {1'b0, fire_tick_q[LO_W-1:0]} + {1'b0, width[LO_W-1:0]};
+        tgt_low_q <= {1'b0, fire_tick_q[LO_W-1:0]} + {1'b0, width_q[LO_W-1:0]};
       end
       if (fire_d_q) begin
         tgt_q <= {
-          fire_tick_q[ELAP_W-1:LO_W] + (ELAP_W - LO_W)'(width[NS_W-1:LO_W]) +
+          fire_tick_q[ELAP_W-1:LO_W] + (ELAP_W - LO_W)'(width_q[NS_W-1:LO_W]) +
               (ELAP_W - LO_W)'(tgt_low_q[LO_W]),
           tgt_low_q[LO_W-1:0]
         };
@@ -562,7 +568,7 @@ module mtsu_tod_pps
   // time-base bits outside the compared window, and the carry of the gap
   logic unused_bits;
   assign unused_bits = ^{
-    tb[TB_W-1:TB_FRAC_W+ELAP_W], tb[TB_FRAC_W-1:0], moved[ELAP_W-1:NS_W+1],
+    tb[TB_W-1:TB_FRAC_W+ELAP_W], tb[TB_FRAC_W-1:0], moved[ELAP_W-1:MOVED_W],
     div_diff[ELAP_W-2:NS_W], ge, ge_prev
   };
 
@@ -600,24 +606,31 @@ module mtsu_tod_pps
 
   // a step's grid is loaded before its first sample arrives
   a_step_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) step_apply |-> state_q == PPS_READY);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_apply |-> state_q == PPS_READY && for_step_q);
 
-  a_stepped_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) stepped |-> state_q != PPS_READY);
+  a_new_grid_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    new_grid |-> state_q != PPS_READY && state_q != PPS_LOAD);
 
   a_step_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) step_start |-> !step_pend_q && !for_step_q);
 
-  // the moved sample lies within one second either side of zero
+  // the moved sample lies below two seconds
   a_moved_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == PPS_MOVE |-> moved_ns < NS_PER_SEC);
+    take |-> moved_ns < MOVED_W'(2 * NS_PER_SEC));
 
   // the tick after the sample lies within one period of it
   a_load_range :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       state_q == PPS_LOAD_HI
-  ) |-> load_val_q - snap_tb_q <= ELAP_W'(period) && load_val_q != snap_tb_q);
+  ) |-> load_val_q - snap_tb_q <= ELAP_W'(per_q) && load_val_q != snap_tb_q);
+
+  // a period search never replaces a step's
+  a_step_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    for_step_q && !(new_grid && state_q == PPS_IDLE) |=> for_step_q);
 
   a_load_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(load));

@@ -12,7 +12,7 @@ module tb;
   // ==========================================================================
 
   localparam longint NS_SEC = 64'd1_000_000_000;
-  localparam int WATCHDOG = 700_000;
+  localparam int WATCHDOG = 1_500_000;
   localparam int SKIP_AFTER = 200;
 
   // core edges from the one that samples a nonzero step request to the one
@@ -21,6 +21,16 @@ module tb;
 
   // cycles from the landing of a step to the edge before its first tick
   localparam int LEADS[4] = '{1, 50, 150, 250};
+
+  // Tick searches of the PPS output, in edges from the one that samples the
+  // request: a later search within REPLACE edges replaces one that is not
+  // for a step, and a period change waits STEP_HOLD edges after a step.
+  localparam int REPLACE = 33;
+  localparam int STEP_HOLD = 42;
+
+  // edges from the one that samples a PPS_WIDTH change to the first rise
+  // that takes it
+  localparam int WIDTH_LEAD = 13;
 
   // the unstepped counter starts 60 us before its own rollover
   localparam logic [NS_W-1:0] NS_START = 30'd999_940_000;
@@ -87,6 +97,75 @@ module tb;
   bit                    case_mode;
   bit                    pps_model_off;
 
+  // Period and width in force at the PPS output, from the rules of the
+  // specification. Edge E is the one that samples the inputs, and ToD(E)
+  // is seen at the following falling edge.
+  typedef struct {
+    longint start;
+    longint period;
+    bit     for_step;
+  } search_t;
+
+  search_t searches     [$];
+  longint  model_edge;
+  longint  model_period;
+  longint  last_period;
+  longint  step_start;
+  longint  width_edges  [$];
+  longint  width_values [$];
+
+  function automatic longint width_for_rise(input longint rise_edge);
+    longint width;
+    width = width_values[0];
+    foreach (width_edges[i]) begin
+      if (width_edges[i] <= rise_edge - WIDTH_LEAD) width = width_values[i];
+    end
+    return width;
+  endfunction
+
+  // searches that land by edge n set the period in force there
+  function automatic longint period_at(input longint n);
+    while (searches.size() != 0 && searches[0].start + STEP_LATENCY <= n) begin
+      model_period = searches[0].period;
+      void'(searches.pop_front());
+    end
+    return model_period;
+  endfunction
+
+  task automatic start_search(input longint start, input bit for_step);
+    search_t kept[$];
+    foreach (searches[i]) begin
+      if (searches[i].for_step || searches[i].start + REPLACE < start) kept.push_back(searches[i]);
+    end
+    kept.push_back('{start, longint'(tod_cfg.period), for_step});
+    searches    = kept;
+    last_period = longint'(tod_cfg.period);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      searches.delete();
+      model_period = longint'(tod_cfg.period);
+      last_period  = longint'(tod_cfg.period);
+      step_start   = -1000;
+      width_edges  = '{-1000};
+      width_values = '{longint'(tod_cfg.pps_width)};
+    end else begin
+      if (step_valid) begin
+        start_search(model_edge, 1'b1);
+        step_start = model_edge;
+      end else if (longint'(tod_cfg.period) != last_period
+                   && !(model_edge > step_start && model_edge <= step_start + STEP_HOLD)) begin
+        start_search(model_edge, 1'b0);
+      end
+      if (longint'(tod_cfg.pps_width) != width_values[$]) begin
+        width_edges.push_back(model_edge);
+        width_values.push_back(longint'(tod_cfg.pps_width));
+      end
+    end
+    model_edge++;
+  end
+
   // the applied rate leads the published time base by RATE_LEAD cycles
   localparam int RATE_LEAD = 28;
   logic [RATE_W-1:0] rate_hist [RATE_LEAD+1];
@@ -108,8 +187,10 @@ module tb;
   // Edge n is prev and edge n + 1 is now. The time of day reaches prev
   // plus the time-base advance by the rate alone, so a tick in between
   // gives a rise at prev unless the pulse is still high.
-  task automatic check_pps(input tod_t p, input tod_t now, input logic seen, input logic [7:0] code_seen);
+  task automatic check_pps(input tod_t p, input tod_t now, input logic seen, input logic [7:0] code_seen,
+                           input longint p_edge);
     longint p_ns;
+    longint period;
     longint reach;
     longint tick;
     longint rem;
@@ -118,9 +199,10 @@ module tb;
     bit     rise;
     bit     expect_high;
 
-    p_ns  = longint'(p.ns);
-    reach = p_ns + tb_ns(now) - tb_ns(p);
-    tick  = (p_ns / longint'(tod_cfg.period) + 1) * longint'(tod_cfg.period);
+    p_ns   = longint'(p.ns);
+    period = period_at(p_edge);
+    reach  = p_ns + tb_ns(now) - tb_ns(p);
+    tick   = (p_ns / period + 1) * period;
     fall  = ref_high && tb_ns(p) < ref_fall_tb && ref_fall_tb <= tb_ns(now);
     rise  = (tick <= reach) && (!ref_high || fall);
 
@@ -140,7 +222,7 @@ module tb;
       end else if (code_seen != 8'(code)) begin
         fail($sformatf("PPS code %0d, expected %0d", code_seen, code));
       end
-      ref_fall_tb     = tb_ns(p) + (tick - p_ns) + longint'(tod_cfg.pps_width);
+      ref_fall_tb     = tb_ns(p) + (tick - p_ns) + width_for_rise(p_edge);
       last_rise_cycle = cycle;
       last_rise_tick  = tick;
       n_pps++;
@@ -214,7 +296,7 @@ module tb;
       // PPS at prev from the ticks in (prev, prev + rate] and the width
       // counted on the time base from the tick
       if (prev_ok && !pps_model_off) begin
-        check_pps(prev, tod, prev_pps, prev_code);
+        check_pps(prev, tod, prev_pps, prev_code, model_edge - 2);
       end
 
       prev    = tod;
@@ -470,12 +552,12 @@ module tb;
   endtask
 
   // A step in the fourth cycle after the release and a second one as soon
-  // as BUSY allows, 65 cycles after the first pulse.
+  // as BUSY allows, 65 cycles after the first pulse. Both land at the step
+  // latency, the first while the first tick search is still running.
   task automatic case_second_step();
     tod_cfg.period    = 30'd10_000;
     tod_cfg.pps_width = 30'd1_000;
     case_release();
-    pps_model_off = 1'b1;
     repeat (3) @(negedge clk);
     case_step(3_000);
     repeat (63) @(negedge clk);
@@ -491,8 +573,9 @@ module tb;
     if (case_latency.size() != 2) begin
       fail($sformatf("%0d of 2 steps landed", case_latency.size()));
     end else begin
-      if (case_latency[0] > 63) begin
-        fail($sformatf("first step landed %0d edges after its request, after BUSY cleared", case_latency[0]));
+      if (case_latency[0] != STEP_LATENCY) begin
+        fail($sformatf("first step landed %0d edges after its request, expected %0d", case_latency[0],
+                       STEP_LATENCY));
       end
       if (case_latency[1] != STEP_LATENCY) begin
         fail($sformatf("second step landed %0d edges after its request, expected %0d", case_latency[1],
@@ -504,15 +587,48 @@ module tb;
     if (grid_rises < 6) fail($sformatf("%0d PPS rises on the period grid", grid_rises));
   endtask
 
-  // REF_PERIOD raised while the output runs, alone or during a step's
-  // search for its first tick. The new period applies at the next tick of
-  // the output, which may belong to either period.
+  // REF_PERIOD changed so that a tick lies in the cycle of edge n. The
+  // change is sampled at the next edge E, and n is E + after.
+  task automatic aimed_period(input longint period, input longint tick, input int after);
+    while (tod16(tod) + longint'(after + 2) * rate16() < tick * 65536) @(negedge clk);
+    tod_cfg.period = 30'(period);
+    while (tod_ns(tod) < tick + 2_000) @(negedge clk);
+  endtask
+
+  // A step timed so that the stepped time has a tick in the cycle of edge n,
+  // then a REF_PERIOD change sampled hold edges after the step. Edge n is E
+  // + after, E being the edge that samples the step.
+  task automatic aimed_step_period(input longint period, input longint tick, input int after, input int hold);
+    longint delta;
+    bit     neg;
+    @(negedge clk);
+    delta = (tick * 65536 - longint'(after + 1) * rate16() - rate16() / 2 - tod16(tod) + 32768) >>> 16;
+    neg   = (delta < 0);
+    if (neg) delta = -delta;
+    step_valid = 1'b1;
+    step.neg   = neg;
+    step.sec   = SEC_W'(delta / NS_SEC);
+    step.ns    = NS_W'(delta % NS_SEC);
+    step_queue.push_back(neg ? -delta : delta);
+    @(negedge clk);
+    step_valid = 1'b0;
+    repeat (hold - 1) @(negedge clk);
+    tod_cfg.period = 30'(period);
+    while (tod_ns(tod) < tick + 2_000) @(negedge clk);
+  endtask
+
+  // REF_PERIOD changed while the output runs, alone or during a step's
+  // search for its first tick. The model gives the period of every edge from
+  // the rules of the specification. The aimed changes put a tick of the new
+  // period on the first edge of its landing and one of the old period on the
+  // last edge before it, for a change alone and for one that waits for a
+  // step.
   task automatic case_period_change(input bit with_step);
     longint apply_tod;
+    longint base;
     tod_cfg.period    = 30'd200_000;
     tod_cfg.pps_width = 30'd1_000;
     case_release();
-    pps_model_off = 1'b1;
     if (with_step) begin
       cycles(300);
       case_step(3_000);
@@ -532,17 +648,35 @@ module tb;
     start_grid(500_000, apply_tod);
     wait_tod((apply_tod / 500_000 + 1) * 500_000 + 2_000);
     if (grid_rises < 1) fail($sformatf("%0d PPS rises on the new period grid", grid_rises));
+    grid_on = 1'b0;
+
+    // Ticks of 200 us that are not ticks of 500 us, and the reverse. Ticks
+    // fall on edges at the nominal rate, so a step of 1 ns first moves them
+    // into the middle of a cycle.
+    if (!with_step) begin
+      case_step(1);
+      cycles(200);
+    end
+    base = tod_ns(tod) / 1_000_000 * 1_000_000;
+    if (with_step) begin
+      aimed_step_period(200_000, base + 400_000, STEP_LATENCY + STEP_HOLD + 1, 10);
+      cycles(100);
+      aimed_step_period(500_000, base + 1_800_000, STEP_LATENCY + STEP_HOLD, 20);
+    end else begin
+      aimed_period(200_000, base + 200_000, STEP_LATENCY);
+      aimed_period(500_000, base + 400_000, STEP_LATENCY - 1);
+    end
+    cycles(2_000);
+    $display("%0d PPS rises checked against the model", n_pps);
   endtask
 
-  // PPS_WIDTH lowered 24 ns before a tick, 13 cycles before its rise. The
-  // width applies at the next tick, and how close to the tick a write still
-  // counts is not given, so the pulse must last one of the two widths.
+  // PPS_WIDTH lowered 24 ns before a tick, about 13 cycles before its rise.
+  // The pulse must last one of the two widths, and the model gives which.
   task automatic case_width_change();
     longint width16;
     tod_cfg.period    = 30'd1_000_000;
     tod_cfg.pps_width = 30'd100_000;
     case_release();
-    pps_model_off = 1'b1;
     wait_tod(64'd1_000_000_000 - 64'd24);
     tod_cfg.pps_width = 30'd20;
     while (pulse_fall_count == 0 && tod_ns(tod) < 64'd1_000_200_000) @(negedge clk);
