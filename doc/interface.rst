@@ -322,8 +322,8 @@ Cause                                   Search begins in cycle
 ======================================= ==========================================
 Release of the core reset               The first cycle after the release
 Step requested at edge s                s + 1
-REF_PERIOD differs from the period of   w + 1 for a write at edge w, or s + 37
-the last search begun                   where w + 1 falls from s + 1 to s + 36 of
+REF_PERIOD differs from the period of   w + 1 for a write at edge w, or s + 44
+the last search begun                   where w + 1 falls from s + 1 to s + 43 of
                                         a step requested at edge s
 ======================================= ==========================================
 
@@ -336,9 +336,9 @@ step is never replaced. The following cases follow from these rules.
 * A step requested at edge s with w < s <= w + 33 replaces the search of
   the write. The old period stays in force up to edge s + 58, and from edge
   s + 59 on the stepped time has the ticks of the new period.
-* A REF_PERIOD write at edge w with s < w <= s + 35 waits for the search of
-  the step. The step lands on edge s + 59 with the old period, and the new
-  period takes effect on edge s + 95.
+* A REF_PERIOD write at edge w with s < w <= s + 42 waits for the step. The
+  step lands on edge s + 59 with the old period, and the new period takes
+  effect on edge s + 102.
 * A second REF_PERIOD write at edge w2 with w < w2 <= w + 33 replaces the
   search of the first, so only the second period takes effect, on edge
   w2 + 59.

@@ -280,7 +280,7 @@ applied                                           time before the step with the 
                                                   stepped time with the new epoch.
 Write of ISSUE while the previous step is         Refused with SLVERR while BUSY is set. The
 pending                                           pending step is not affected.
-Write of REF_PERIOD and a step within about 35    The step keeps its latency. Which period its
+Write of REF_PERIOD and a step within 43 cycles   The step keeps its latency. Which period its
 cycles of each other                              ticks have, and when the new period takes
                                                   effect, is given in section 7.4.3.
 Access in the first cycle in which the ready      Accepted in that cycle. It sees reset values,
