@@ -1552,35 +1552,53 @@ only. It is high in the cycle in which ToD(n) is published. In that cycle
 
 with ns(n) and frac(n) the published nanoseconds and 16-bit fraction, and it
 holds until the next rise. ``pps_out`` falls at the edge m for which
-E(m) < t + ``tod_cfg.pps_width`` ≤ E(m + 1), so a step during the pulse does
-not change its width. A tick that comes while the pulse is high gives no
-rise. The width must be at least 20 ns, which keeps the fall target ready
-before the first sample that can reach it.
+E(m) < t + w ≤ E(m + 1), so a step during the pulse does not change its
+width. A tick that comes while the pulse is high gives no rise. The width w
+and the delay step are taken once, in the cycle in which the tick is
+detected on the early time, 13 cycles before the rise, so a pulse never
+mixes two widths. The width must be at least 20 ns, which keeps the fall
+target ready before the first sample that can reach it.
 
 Ticks are held as the 32 low integer bits of E (modulo 2^32). Within an epoch
 the ticks are t, t + P, t + 2P and so on, so a grid register holds the next
-one and moves on by the period whenever the time base reaches it. Two grids
-are kept. Every sample of the early time is tagged with the grid of its
+one and moves on by its own period P whenever the time base reaches it. Two
+grids are kept, each with the period of the search that loaded it. Every sample of the early time is tagged with the grid of its
 offset and fires only on that grid, so the edge before a step still sees
 the ticks of the old time, and the first stepped sample sees the new ones.
 The grid compare takes two stages (low and high halves). A rewritten grid
 is not used for two cycles, and a rise needs both samples of a pair to have
 seen the same tick value.
 
-A grid is found from one sample of the early time. Its next tick lies the
-period less the remainder of the sample's nanoseconds (modulo the period)
-past the sample's time base, and the remainder comes from a restoring
-division, one bit per cycle over 30 cycles. After reset this gives the first
-grid from the first valid sample, about 50 cycles after the release. For a
-step the sample is taken in the cycle of ``step_valid``, its nanoseconds are
-moved by the step's nanoseconds modulo 10^9 (the seconds do not matter,
-because the period divides 10^9), and the result loads the other grid. The
-loaded grid catches up on its own by at most one period before the first
-stepped sample arrives. The step sequencer waits in ``STP_WAIT`` until the
-grid is loaded, so every step requested on ``step_valid`` applies at the same
-latency. After a change of ``tod_cfg.period`` the grids advance by the new
-period from their next tick, and the next step finds a grid of the new
-period.
+A grid is found by a search from one sample of the early time. Its next
+tick lies the period less the remainder of the sample's nanoseconds (modulo
+the period) past the sample's time base, and the remainder comes from a
+restoring division, one bit per cycle over 30 cycles. The search takes
+``tod_cfg.period`` once, in its first cycle, and always loads the grid that
+is not in use. For a step the sample is taken in the cycle of
+``step_valid`` and moved by the step's nanoseconds. A negative step
+subtracts them from the sample plus 10^9, so the moved value lies in
+[0, 2 × 10^9) and needs no wrap into the second, because the period divides
+10^9 (the seconds do not matter for the same reason). The divider then
+takes 31 bits, and the first of them is loaded in the cycle of the take,
+which keeps the 31-bit add out of the divider's own stage. The loaded grid
+catches up on its own by at most one period before the first stepped
+sample arrives. The step sequencer waits in ``STP_WAIT`` until the grid is
+loaded, so every step requested on ``step_valid`` applies at the same
+latency.
+
+A search also starts whenever ``tod_cfg.period`` differs from the period of
+the last search, and at the release of the reset, where the period of the
+last search resets to zero. Such a search leaves the time of day alone. Its
+grid is switched in through the same sample flag as a stepped offset, in
+the cycle in which a step would be applied, so a period change lands 58
+edges after the edge that samples it. A step takes over a search that is
+not for a step at once, with the period in force at its request, so the
+step latency holds from the release of the reset on. Until the pipeline
+has filled, the search uses the reset values (``NS_RESET`` at time base
+zero), which are a true sample of the first epoch. A period change waits
+while a step is in progress, until the first stepped sample has been seen,
+so that its sample carries the new offset. The rules that follow for the
+register port are given in section 7.4.3 of the interface specification.
 
 The following table lists the latencies of a step in core edges, counted
 from the edge that samples ``step_valid`` (or ``zstep_req``) to the edge
@@ -1614,7 +1632,17 @@ the width. Steps of both signs, with and without a carry into the seconds,
 are aimed to land 1, 50, 150 and 250 cycles before a tick of the new time,
 and further steps jump over ticks, land on a tick and go back over a tick
 during a pulse. Two period changes are each followed by an aimed step.
-Every step request is checked to land 58 edges later.
+Every step request is checked to land 58 edges later. The PPS reference
+keeps the period and width in force from the rules of the interface
+specification, section 7.4, and not from the design.
+
+Four directed cases run apart. A step in the fourth cycle after the
+release and a second one 64 cycles later must both land 58 edges after
+their request and leave the ticks on the period. A period change alone and
+one during a step's search are each aimed so that a tick of the new period
+falls on the first edge of its landing and a tick of the old period on the
+last edge before it. A width change 13 cycles before a rise must give a
+pulse of one of the two widths, the one that the rule gives.
 
 4.9 Registers, counters and interrupts
 --------------------------------------

@@ -238,8 +238,11 @@ unit case that fails and is listed with the known failures.
        is taken from a sample before the first one, which leaves the PPS
        output on the wrong phase until the next step.
      - high
-     - None yet. BUSY must cover the whole time from request to landing.
-     - ``tod_second_step`` (fails)
+     - Fixed. A step takes over the first tick search at once, and a
+       search before the pipeline has filled uses the reset values as its
+       sample, so every step lands 58 edges after its request and BUSY
+       covers it.
+     - ``tod_second_step``
    * - 4.6
      - A change of REF_PERIOD is used in the cycle in which it is written.
        The next tick is the last tick plus the new period, not a multiple
@@ -247,15 +250,18 @@ unit case that fails and is listed with the known failures.
        and a change during a step's tick search puts the new grid on
        neither period.
      - medium
-     - None yet. The period must be taken at a tick and held through a
-       search.
-     - ``tod_period_change``, ``tod_period_change_step`` (both fail)
+     - Fixed. Each grid keeps the period of the search that loaded it, and
+       a period change starts a search of its own that lands 58 edges later
+       without a step. A change during a step waits for the first stepped
+       sample.
+     - ``tod_period_change``, ``tod_period_change_step``
    * - 4.7
      - A change of PPS_WIDTH between a rise and the completion of its fall
        target gives a pulse of neither width.
      - low
-     - None yet. The width must be taken once at the rise.
-     - ``tod_width_change`` (fails)
+     - Fixed. The width is taken once, with the tick, 13 cycles before the
+       rise.
+     - ``tod_width_change``
    * - 4.8
      - A software step in the handshake cycle of a sample does not cancel
        the step that the update of that sample decides, so the offset is

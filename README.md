@@ -105,9 +105,6 @@ Each line gives an issue and its reason.
 - The default build has not been placed and routed with the corrected register-file abstract, so its routing, its routed timing and the equivalence of its routed netlist are not shown. The equivalence check of its synthesized netlist was undecided after 1,500 s.
 - The layouts read a corrected abstract of `fakeregfile_128x64` whose supply rails end 96 nm from the signal pins, as in the two smaller register files. With the platform's abstract the rails sit 24 nm from the pins and no layout that holds this macro routes clean (287 violations at best). A real macro's abstract must be checked for the same fault.
 - The layout, equivalence and gate-level figures were measured on earlier revisions of this change. The servo grid, the PPS output across steps and the last timing changes in the time-of-day counter, PPS output, stamp mapping, lane tracker, frame writer, servo and reference capture came after some or all of them (the sign-off and gate-level documents say which).
-- A step requested within about 20 cycles of the core reset release lands about 100 edges after its request, after STEP_CTRL.BUSY has cleared, and a second step taken then leaves the PPS output on the wrong phase until the next step (design review 4.5, `tod_second_step` fails).
-- A change of REF_PERIOD takes effect in the cycle in which it is written instead of at the next tick, so later ticks follow the last tick plus the new period, and a change during a step's tick search puts the ticks on neither period (design review 4.6, `tod_period_change` and `tod_period_change_step` fail).
-- A change of PPS_WIDTH about 13 cycles before a rise gives a pulse of neither width (design review 4.7, `tod_width_change` fails).
 - A software step in the handshake cycle of a sample does not cancel a step that the update of that sample decides, so the offset is corrected twice (design review 4.8, `servo_step_at_sample` fails).
 - Samples captured between a software step request and its landing carry the old offset and are used as the first sample after the step. With SERVO_STEP_COUNT of 1 such a sample can cause a second step.
 - The frame output proof is bounded at 17 cycles from reset. Delivery in order of a frame that follows the one tracked is reached only in the simulator run of the same properties.
