@@ -484,11 +484,12 @@ term is zero when EN is set. The servo takes the samples of the source
 selected by SERVO_CTRL.SRC (0 PPS, 1 mailbox) and discards the other's.
 
 Updates follow a grid of boundaries SERVO_INTERVAL apart on the time base.
-The first sample of the selected source after the servo is enabled, leaves
-holdover, changes source or sees a software step is used and starts the
-grid, so the next boundary is its time base plus SERVO_INTERVAL. A later
-sample is used when its time base is at or past the next boundary less the
-tolerance G, and the boundary then advances by SERVO_INTERVAL. If the
+Stale samples (section 8.7) are discarded before the grid is consulted. The
+first sample of the selected source that is not stale after the servo is
+enabled, leaves holdover, changes source or sees a software step is used and
+starts the grid, so the next boundary is its time base plus
+SERVO_INTERVAL. A later sample is used when its time base is at or past the
+next boundary less the tolerance G, and the boundary then advances by SERVO_INTERVAL. If the
 sample's time base is also at or past the advanced boundary less G, because
 no sample came near the boundary before, the grid starts again at that
 sample. Other samples are discarded, so the servo updates once per
@@ -546,17 +547,19 @@ and holds F while it waits for a step to be applied.
 When no sample of the selected source has arrived for SERVO_HOLDOVER ns of
 the time base, the servo enters holdover: P is zero, F is frozen, any step
 run is cleared, SERVO_HOLD_CNT counts and the HOLD_ENTER interrupt is
-raised. The next sample of the selected source leaves holdover (HOLD_LEAVE)
-and is used as a first sample. Servo settings, SRC included, are taken
-whenever the servo datapath is idle, holdover included, so a dead source can
-be replaced at once and the new source's next sample ends holdover. The
-holdover timer restarts in the cycle in which the servo takes a sample of
-the selected source, and when EN is set or SRC changes. A change of SRC also
-clears a step run in progress, but a servo step already requested from the
-step logic is still issued. A sample that the servo takes in the cycle in
-which holdover begins is handled as the first sample after holdover, so
-HOLD_ENTER and HOLD_LEAVE are both raised. When RATE_LIMIT is lowered, F and the
-adjustment are clamped to the new limit at the next PI update or step, and
+raised. The next sample of the selected source that is not stale leaves
+holdover (HOLD_LEAVE) and is used as a first sample. Servo settings, SRC
+included, are taken whenever the servo datapath is idle, holdover included,
+so a dead source can be replaced at once and the new source's next sample
+ends holdover. The holdover timer restarts in the cycle in which the servo
+takes a sample of the selected source, stale or not, and when EN is set or
+SRC changes. A stale sample restarts it because it shows that the reference
+is present. A change of SRC also clears a step run in progress, but a servo
+step already requested from the step logic is still issued. A sample that
+the servo takes in the cycle in which holdover begins is handled as the
+first sample after holdover, so HOLD_ENTER and HOLD_LEAVE are both raised,
+unless it is stale. When RATE_LIMIT is lowered, F and the adjustment are
+clamped to the new limit at the next PI update or step, and
 until then the time-of-day counter's own clamp bounds the applied rate.
 
 8.7 Steps and rate writes under the servo
@@ -565,16 +568,51 @@ until then the time-of-day counter's own clamp bounds the applied rate.
 A servo step is a step of the time of day like a software step (section
 7.2). It waits while STEP_CTRL.BUSY is set, and once issued it sets BUSY for
 the same 64 cycles, so a software ISSUE in that time is refused with SLVERR.
-A software step that takes effect while a servo step waits cancels the servo
-step, and every software step restarts the servo as described above (no
-prediction, no step run, next sample used), with F and P kept. A software
-step that arrives during an update lets the update complete and cancels any
-step it decides. While a servo step waits, the servo takes no sample, and
-the reference capture holds its samples until the step is issued. A servo step in the cycle in
-which a port requests a zero-size step shares one step and advances the
-epoch once. The servo steps only by whole nanoseconds. Writes of RATE_LO and
-RATE_HI while the servo is enabled are stored and read back and take effect
-when it is disabled.
+While a servo step waits, the servo takes no sample, and the reference
+capture holds its samples until the step is issued. A servo step in the
+cycle in which a port requests a zero-size step shares one step and advances
+the epoch once. The servo steps only by whole nanoseconds. Writes of RATE_LO
+and RATE_HI while the servo is enabled are stored and read back and take
+effect when it is disabled.
+
+Every software step restarts the servo as described above (no prediction,
+no step run, the next sample that is not stale is used and starts the grid),
+with F and P kept. A software step cancels every servo step decided from a
+sample that the servo took before the step landed:
+
+* A servo step that waits when the software step takes effect is cancelled.
+* A sample taken in a cycle that ends at or before the edge w of the
+  software step completes its update, and any step that the update decides
+  is cancelled, in whatever cycle the update ends.
+* A sample taken later, up to the landing, is stale and decides nothing.
+
+A sample is stale when it was measured against the time of day before the
+last step. Let w be the edge of the last step requested through
+STEP_CTRL.ISSUE or issued by the servo, as defined in section 7.2, and L =
+E(w + 59) the time base of the first edge of its new epoch. Steps of size
+zero from latency or asymmetry writes do not count. Because both kinds of
+step hold BUSY for 64 cycles, at most one of them is in progress. A sample
+of the selected source whose handshake falls in the cycle that follows edge
+n is stale when
+
+* w <= n < w + 59 (the step has not landed), or
+* n >= w + 59 and the sample's time base is earlier than L.
+
+Time bases are compared by the sign of their difference modulo 2^64. No
+sample is stale before the first step after the core reset, and L is kept
+across changes of SERVO_CTRL.EN and SRC. L is dropped between 2^45 ns and
+2^46 ns of the time base after the landing (about 9.8 to 19.5 hours), and
+no sample is stale after that.
+
+A stale sample is discarded before the grid and the update rules. It does
+not start or advance the grid, counts in no step run or outlier run, leaves
+P, F and the prediction unchanged, does not leave holdover and raises no
+update event. It restarts the holdover timer (section 8.6). It counts
+SERVO_STALE_CNT within 16 core cycles of its handshake. A PPS sample whose
+pulse came before L and whose conversion came after it is correct in the new
+epoch (section 8.1) but is still discarded, because the rule looks at the
+time base alone. Samples of the source that is not selected are discarded
+as before and are not counted.
 
 8.8 Bound to the reference model
 --------------------------------
@@ -584,8 +622,9 @@ sample sequence. On every update the RTL's decision (step counted, step
 taken, rejected, PI update, holdover entered or left) must equal the
 model's, its step amount must be within 1 ns of the model's, and its
 frequency term and applied adjustment must each be within 2^-30 ns per core
-cycle (about 0.5 ppb) of the model's. Captured PPS offsets must be within
-50 ps of the model's offset of the true pulse instant, with an ideal
+cycle (about 0.5 ppb) of the model's. The model discards the same stale
+samples, so SERVO_STALE_CNT must equal its count. Captured PPS offsets must
+be within 50 ps of the model's offset of the true pulse instant, with an ideal
 converter or after calibration of a converter whose bins differ from the
 ideal by up to half a bin.
 

@@ -336,6 +336,7 @@ Offset Name                  Access Reset        Fields
 0x254  SERVO_STEP_CNT        RO     0x00000000   servo steps issued
 0x258  SERVO_OUTLIER_CNT     RO     0x00000000   samples rejected as outliers
 0x25C  SERVO_HOLD_CNT        RO     0x00000000   holdover entries
+0x260  SERVO_STALE_CNT       RO     0x00000000   stale samples discarded (section 8.7)
 0x300  REF_CTRL              RW     0x000C0000   0 PPS_EN, 8 CAL_START (write only), 9 CAL_ABORT
                                                  (write only), 20:16 CAL_LOG2 (8 to 16)
 0x304  PPS_WINDOW            RW     0x00030D40   31:0 acceptance half-width (ns)

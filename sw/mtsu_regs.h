@@ -155,6 +155,7 @@
 #define MTSU_SERVO_STEP_CNT          0x254u
 #define MTSU_SERVO_OUTLIER_CNT       0x258u
 #define MTSU_SERVO_HOLD_CNT          0x25Cu
+#define MTSU_SERVO_STALE_CNT         0x260u
 
 #define MTSU_REF_CTRL                0x300u
 #define MTSU_PPS_WINDOW              0x304u
