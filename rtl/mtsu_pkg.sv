@@ -421,7 +421,8 @@ package mtsu_pkg;
     logic [ADJ_W-1:0]  adj;
   } servo_stat_t;
 
-  // update is high for one cycle per used sample, when stat holds its result
+  // update is high for one cycle per used sample, when stat holds its result,
+  // and stale for one cycle per sample discarded as taken across a step
   typedef struct packed {
     logic      update;
     upd_kind_e kind;
@@ -429,6 +430,7 @@ package mtsu_pkg;
     logic      step;
     logic      hold_enter;
     logic      hold_leave;
+    logic      stale;
   } servo_evt_t;
 
   localparam ref_cfg_t REF_CFG_DEFAULT = '{

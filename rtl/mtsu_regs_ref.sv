@@ -64,7 +64,7 @@ module mtsu_regs_ref
   localparam logic [WORD_W-1:0] W_SERVO_ADJ_LO = 10'h091;
   localparam logic [WORD_W-1:0] W_SERVO_ADJ_HI = 10'h092;
   localparam logic [WORD_W-1:0] W_SERVO_CNT_FIRST = 10'h094;
-  localparam logic [WORD_W-1:0] W_SERVO_CNT_LAST = 10'h097;
+  localparam logic [WORD_W-1:0] W_SERVO_CNT_LAST = 10'h098;
 
   localparam logic [WORD_W-1:0] W_REF_CTRL = 10'h0c0;
   localparam logic [WORD_W-1:0] W_PPS_WINDOW = 10'h0c1;
@@ -103,7 +103,7 @@ module mtsu_regs_ref
 
   // counters in address order, reference capture first
   localparam int REF_COUNTERS = 9;
-  localparam int SERVO_COUNTERS = 4;
+  localparam int SERVO_COUNTERS = 5;
   localparam int COUNTERS = REF_COUNTERS + SERVO_COUNTERS;
   localparam int C_SERVO = REF_COUNTERS;
   localparam int EVENTS = COUNTERS + 1;
@@ -112,6 +112,8 @@ module mtsu_regs_ref
   // read index space of the counters, padded to a power of two
   localparam int CNT_SLOTS = 16;
   localparam int CNT_IDX_W = $clog2(CNT_SLOTS);
+  localparam int SERVO_SLOT_SHIFT =
+      CNT_SLOTS - SERVO_COUNTERS - int'(W_SERVO_CNT_FIRST[CNT_IDX_W-1:0]);
 
 
   function automatic logic [LOG2_W-1:0] clamp_log2(input logic [LOG2_W-1:0] value);
@@ -322,6 +324,7 @@ module mtsu_regs_ref
 
   assign event_in = {
     servo_evt.hold_leave,
+    servo_evt.stale,
     servo_evt.hold_enter,
     servo_evt.outlier,
     servo_step_ack,
@@ -419,7 +422,7 @@ module mtsu_regs_ref
   logic                            rd_count;
   logic [   DATA_W-1:0]            rd_value;
 
-  // servo counters sit in the top four slots
+  // servo counters sit in the top five slots
   always_comb begin
     count_rd = '0;
     for (int c = 0; c < REF_COUNTERS; c++) begin
@@ -433,7 +436,7 @@ module mtsu_regs_ref
   assign rd_count = ((rd_word >= W_SERVO_CNT_FIRST) && (rd_word <= W_SERVO_CNT_LAST))
                     || ((rd_word >= W_REF_CNT_FIRST) && (rd_word <= W_REF_CNT_LAST));
   assign rd_count_idx = (rd_word >= W_REF_CNT_FIRST) ? rd_word[CNT_IDX_W-1:0]
-                        : {2'b11, rd_word[1:0]};
+                        : rd_word[CNT_IDX_W-1:0] + CNT_IDX_W'(SERVO_SLOT_SHIFT);
 
   always_comb begin
     rd_value = '0;

@@ -53,6 +53,13 @@ module mtsu_servo
   localparam int OP_LAST = 4;
   localparam int PHASE_W = 3;
 
+  // A step lands on the 59th edge after the one that issues it, and a
+  // landing is dropped at the second toggle of time-base bit 45 of the
+  // nanoseconds after it, before the sign compare can wrap.
+  localparam int LANDING_EDGES = 59;
+  localparam int LANDING_W = 6;
+  localparam int AGE_BIT = TB_FRAC_W + 45;
+
   localparam logic [ACC_W-1:0] HALF_NS = ACC_W'(1) << (TB_FRAC_W - 1);
   localparam logic [ACC_W-1:0] ONE_SEC = ACC_W'(64'd1_000_000_000);
   localparam logic [ACC_W-1:0] TWO_SEC = ACC_W'(64'd2_000_000_000);
@@ -60,6 +67,7 @@ module mtsu_servo
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_SETUP,
+    ST_STALE,
     ST_GATE,
     ST_GRID,
     ST_THRESH,
@@ -175,7 +183,17 @@ module mtsu_servo
   logic         [     ADJ_W-1:0] adj_q;
   logic         [    SOFS_W-1:0] stat_ofs_q;
 
+  logic                          flight_q;
+  logic         [ LANDING_W-1:0] flight_count_q;
+  logic         [      TB_W-1:0] landing_q;
+  logic                          landing_valid_q;
+  logic                          age_bit_q;
+  logic                          aged_q;
+  logic                          take_flight_q;
+  logic                          take_landed_q;
+
   logic                          finish;
+  logic                          stale;
   logic                          step_cancel;
   logic                          hold_restart;
   logic                          hold_expired;
@@ -332,6 +350,13 @@ module mtsu_servo
     y_cin_high = 1'b0;
 
     case (1'b1)
+      // time base less the landing of the last step
+      seq_hot_q[ST_STALE]: begin
+        x_a       = ACC_W'(smp_tb_q);
+        x_b       = ~ACC_W'(landing_q);
+        x_cin_low = 1'b1;
+      end
+
       // time base less the next boundary plus the tolerance (x), and the
       // same for the boundary after it (y)
       seq_hot_q[ST_GATE]: begin
@@ -490,6 +515,9 @@ module mtsu_servo
   assign grid_open = !x_sum[TB_W-1];
   assign grid_past = !y_sum[TB_W-1];
 
+  // a sample taken before the landing, or measured before it
+  assign stale = take_flight_q || (take_landed_q && x_sum[TB_W-1]);
+
   assign big = !x_neg || !y_neg;
   assign outlier = !x_neg || !y_neg;
   assign outlier_check = (cfg_q.outlier_thresh != '0) && pred_valid_q;
@@ -518,9 +546,9 @@ module mtsu_servo
   // state are registered from the next state and phase. Decodes of the
   // state in front of their wide loads missed the cycle.
   function automatic logic is_op_state(input seq_state_e state);
-    return state inside {ST_GATE, ST_GRID, ST_THRESH, ST_RUN_CLAMP, ST_SLOPE_DIFF, ST_SLOPE_RES,
-        ST_SLOPE_F, ST_SLOPE_CLAMP, ST_STEP_ROUND, ST_STEP_SPLIT, ST_OUT_PRED, ST_OUT_RUN,
-        ST_P_RES, ST_I_RES, ST_PI_F, ST_PI_F_CLAMP, ST_PI_ADJ, ST_PI_ADJ_CLAMP};
+    return state inside {ST_STALE, ST_GATE, ST_GRID, ST_THRESH, ST_RUN_CLAMP, ST_SLOPE_DIFF,
+        ST_SLOPE_RES, ST_SLOPE_F, ST_SLOPE_CLAMP, ST_STEP_ROUND, ST_STEP_SPLIT, ST_OUT_PRED,
+        ST_OUT_RUN, ST_P_RES, ST_I_RES, ST_PI_F, ST_PI_F_CLAMP, ST_PI_ADJ, ST_PI_ADJ_CLAMP};
   endfunction
 
   function automatic logic is_mul_state(input seq_state_e state);
@@ -545,8 +573,15 @@ module mtsu_servo
       end
 
       ST_SETUP: begin
-        seq_d   = ST_GATE;
+        seq_d   = ST_STALE;
         phase_d = '0;
+      end
+
+      ST_STALE: begin
+        if (op_done) begin
+          phase_d = '0;
+          seq_d   = stale ? ST_IDLE : ST_GATE;
+        end
       end
 
       ST_GATE: begin
@@ -798,6 +833,51 @@ module mtsu_servo
   end
 
   // ==========================================================================
+  // Step landing
+  // ==========================================================================
+
+  // Both kinds of step are seen in the cycle after their issue edge w, and
+  // the time base 59 cycles later is E(w + 59), the first of the new epoch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q        <= 1'b0;
+      flight_count_q  <= '0;
+      landing_q       <= '0;
+      landing_valid_q <= 1'b0;
+      age_bit_q       <= 1'b0;
+      aged_q          <= 1'b0;
+    end else begin
+      age_bit_q <= tod.tb[AGE_BIT];
+
+      if (sw_step || step_ack) begin
+        flight_q       <= 1'b1;
+        flight_count_q <= LANDING_W'(LANDING_EDGES - 1);
+      end else if (flight_q && flight_count_q == '0) begin
+        flight_q        <= 1'b0;
+        landing_q       <= tod.tb;
+        landing_valid_q <= 1'b1;
+        aged_q          <= 1'b0;
+      end else if (flight_q) begin
+        flight_count_q <= flight_count_q - 1'b1;
+      end else if (landing_valid_q && tod.tb[AGE_BIT] != age_bit_q) begin
+        aged_q          <= 1'b1;
+        landing_valid_q <= !aged_q;
+      end
+    end
+  end
+
+  // flight and landing as they stand when the sample is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_flight_q <= 1'b0;
+      take_landed_q <= 1'b0;
+    end else if (take_used) begin
+      take_flight_q <= flight_q;
+      take_landed_q <= landing_valid_q;
+    end
+  end
+
+  // ==========================================================================
   // Loop state
   // ==========================================================================
 
@@ -806,7 +886,9 @@ module mtsu_servo
   // a software step during the update cancels the step that it decides
   assign step_cancel = restart_q || sw_step || !en_in_q;
 
-  assign restart_now = (seq_q == ST_IDLE) && cfg_q.en && restart_q;
+  // The restart waits while a sample taken before the software step starts
+  // its update, so that restart_q cancels any step the update decides.
+  assign restart_now = (seq_q == ST_IDLE) && cfg_q.en && restart_q && !take_used;
 
   assign hold_enter = settle && (seq_q == ST_IDLE) && cfg_q.en && en_in_q && !src_change &&
       hold_expired && (state_q == SRV_TRACK || state_q == SRV_STEP_RUN);
@@ -846,6 +928,7 @@ module mtsu_servo
       evt_q.step       <= 1'b0;
       evt_q.hold_enter <= 1'b0;
       evt_q.hold_leave <= 1'b0;
+      evt_q.stale      <= seq_hot_q[ST_STALE] && op_done && stale;
 
       if (sw_step) begin
         restart_q <= 1'b1;
@@ -1108,6 +1191,21 @@ module mtsu_servo
   assert property (@(posedge clk) disable iff (!rst_n)
     op_load == (op_state && phase_q == '0) && mul_start == (mul_state && phase_q == '0) &&
     op_done == (op_state && phase_q == PHASE_W'(OP_LAST)));
+
+  // a step lands exactly LANDING_EDGES cycles after it is seen
+  a_landing_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sw_step || step_ack) && !flight_q |=> flight_q [* LANDING_EDGES] ##1 !flight_q &&
+        landing_valid_q && landing_q == $past(
+      tod.tb
+  ));
+
+  a_stale_not_used :
+  assert property (@(posedge clk) disable iff (!rst_n) evt.stale |-> !evt.update && seq_q == ST_IDLE);
+
+  a_flight_is_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_q == ST_STALE && op_done && take_flight_q |-> stale);
 
   a_hold_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) evt.hold_enter |-> state_q == SRV_HOLDOVER);

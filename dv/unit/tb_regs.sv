@@ -14,7 +14,7 @@ module tb;
   localparam realtime HALF_PERIOD = 0.869565;
   localparam int WATCHDOG = 200000;
   localparam int COUNTERS = 34;
-  localparam int REF_COUNTERS = 13;
+  localparam int REF_COUNTERS = 14;
 
   // cycles of STEP_CTRL.BUSY from the step pulse
   localparam int STEP_BUSY = 64;
@@ -208,7 +208,7 @@ module tb;
         'h238, 'h240, 'h248, 'h31c, 'h324: return K_RC_HI;
         default: begin
           if (ofs >= 'h100 && ofs <= 'h14c) return K_RW;
-          if (ofs >= 'h250 && ofs <= 'h25c) return K_REF_COUNTER;
+          if (ofs >= 'h250 && ofs <= 'h260) return K_REF_COUNTER;
           if (ofs >= 'h340 && ofs <= 'h360) return K_REF_COUNTER;
           return K_UNMAPPED;
         end
@@ -853,6 +853,7 @@ module tb;
       if (servo_step_ack) ref_cnt[SERVO_STEP_COUNTER]++;
       if (servo_evt.outlier) ref_cnt[11]++;
       if (servo_evt.hold_enter) ref_cnt[12]++;
+      if (servo_evt.stale) ref_cnt[13]++;
       if (ref_evt.accept) ref_irq_status[0] = 1'b1;
       if (ref_evt.missing) ref_irq_status[1] = 1'b1;
       if (ref_evt.early) ref_irq_status[2] = 1'b1;

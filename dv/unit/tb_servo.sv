@@ -73,6 +73,8 @@ module tb;
   localparam int WATCHDOG = 3_000_000;
   localparam int UPDATE_WAIT = 300;
   localparam int HOLD_SLACK = 64;
+  localparam int LANDING_EDGES = 59;
+  localparam int STALE_WAIT = 16;
   localparam int ACC_W = TB_W + 24;
 
   // ==========================================================================
@@ -195,6 +197,19 @@ module tb;
   logic            [ADJ_W-1:0] freq_at_hold;
   bit                          in_holdover;
 
+  // step landing and stale samples by the rule of the specification
+  bit                          rule_flight;
+  longint unsigned             step_seen_cycle;
+  logic            [ TB_W-1:0] rule_landing;
+  bit                          rule_landing_valid;
+  bit                          last_take_stale;
+  int                          stale_expected;
+  int                          stale_seen;
+  bit                          sw_step_since_take;
+  bit                          cancel_expected;
+  logic                        step_req_prev;
+  int                          step_rises;
+
   function automatic void fail(string msg);
     errors++;
     $display("%0t ERROR: %s", $realtime, msg);
@@ -221,6 +236,31 @@ module tb;
         longint'(rate_limit),
         tb_now()
     ));
+  endfunction
+
+  // A sample of the selected source is stale when it is taken before the
+  // landing of the last step, or later with a time base before it.
+  function automatic bit rule_stale(input int src, input logic [TB_W-1:0] smp_tb);
+    logic [TB_W-1:0] distance = smp_tb - rule_landing;
+
+    if (!cfg.en || src != int'(cfg.src)) begin
+      return 1'b0;
+    end
+    return rule_flight || (rule_landing_valid && distance[TB_W-1]);
+  endfunction
+
+  function automatic void take_sample(input int src, input logic [SOFS_W-1:0] offset,
+                                      input logic [TB_W-1:0] smp_tb);
+    last_take_stale = rule_stale(src, smp_tb);
+    if (last_take_stale) begin
+      stale_expected++;
+      return;
+    end
+    if (cfg.en && src == int'(cfg.src)) begin
+      sw_step_since_take = 1'b0;
+      cancel_expected    = 1'b0;
+    end
+    void'(mtsu_servo_model_sample(src, longint'(offset), longint'(smp_tb), tb_now()));
   endfunction
 
   function automatic void check_update();
@@ -293,7 +333,9 @@ module tb;
     if ((evt.kind == UPD_PI || evt.kind == UPD_REJECT) && stat.state != SRV_TRACK) begin
       fail($sformatf("state %0d after a PI update or rejection", stat.state));
     end
-    if (evt.kind == UPD_STEP) begin
+    if (evt.kind == UPD_STEP && sw_step_since_take) begin
+      cancel_expected = 1'b1;
+    end else if (evt.kind == UPD_STEP) begin
       step_expected = 1'b1;
       step_expected_cycle = cycle;
     end
@@ -327,6 +369,11 @@ module tb;
       rtl_hold_pending   = 1'b0;
       step_expected      = 1'b0;
       in_holdover        = 1'b0;
+      rule_flight        = 1'b0;
+      rule_landing_valid = 1'b0;
+      sw_step_since_take = 1'b0;
+      cancel_expected    = 1'b0;
+      step_req_prev      = 1'b0;
       if (pps_smp_ready === 1'b1 || mbx_smp_ready === 1'b1) begin
         ready_in_reset++;
         if (ready_in_reset == 1) begin
@@ -368,15 +415,31 @@ module tb;
         rtl_hold_pending = 1'b0;
       end
 
-      // samples taken
+      // landing of the last step, then the steps of this cycle
+      if (rule_flight && cycle == step_seen_cycle + LANDING_EDGES) begin
+        rule_flight        = 1'b0;
+        rule_landing       = tod.tb;
+        rule_landing_valid = 1'b1;
+      end
+      if (sw_step || step_ack) begin
+        rule_flight     = 1'b1;
+        step_seen_cycle = cycle;
+      end
+
+      // Samples taken. Stale ones are kept from the model, which does not
+      // know of landings.
       if (pps_smp_valid && pps_smp_ready) begin
-        void'(mtsu_servo_model_sample(0, longint'(pps_smp.offset), longint'(pps_smp.tb), tb_now()));
+        take_sample(0, pps_smp.offset, pps_smp.tb);
       end
       if (mbx_smp_valid && mbx_smp_ready) begin
-        void'(mtsu_servo_model_sample(1, longint'(mbx_smp.offset), longint'(mbx_smp.tb), tb_now()));
+        take_sample(1, mbx_smp.offset, mbx_smp.tb);
       end
       if (sw_step) begin
         mtsu_servo_model_sw_step(tb_now());
+        sw_step_since_take = 1'b1;
+      end
+      if (evt.stale) begin
+        stale_seen++;
       end
 
       // updates
@@ -402,6 +465,13 @@ module tb;
       if (step_req && !stat.step_wait) begin
         fail("step requested with STEP_WAIT clear");
       end
+      if (step_req && !step_req_prev) begin
+        step_rises++;
+        if (cancel_expected || (sw_step_since_take && !step_expected)) begin
+          fail("servo step from a sample taken before a software step");
+        end
+      end
+      step_req_prev = step_req;
 
       // rate, and the adjustment while a step waits
       adj_stable = (stat.adj == adj_prev) ? adj_stable + 1 : 0;
@@ -1023,8 +1093,8 @@ module tb;
   endtask
 
   // A software step in the cycle in which a PPS sample over the threshold is
-  // taken. The update completes and the step it decides is cancelled, so no
-  // step request may follow.
+  // taken. The sample is stale, so neither an update nor a step request may
+  // follow.
   task automatic case_step_at_sample();
     int n = 0;
     int requests = 0;
@@ -1066,6 +1136,151 @@ module tb;
         end
       end
     end
+    check_stale(1);
+    enable(1'b0);
+  endtask
+
+  task automatic pulse_sw_step();
+    sw_step = 1'b1;
+    @(negedge clk);
+    sw_step = 1'b0;
+  endtask
+
+  // stale events against the rule and against the count the scenario gives
+  task automatic check_stale(input int count);
+    run_cycles(STALE_WAIT);
+    if (stale_seen != stale_expected || stale_seen != count) begin
+      fail($sformatf("%0d stale samples discarded, %0d by the rule, %0d by the scenario",
+                     stale_seen, stale_expected, count));
+    end
+  endtask
+
+  // A sample offered for its handshake in the k-th cycle after the last
+  // step was seen, with the time base of that cycle when at_now is set.
+  task automatic offer_at(input int src, input longint offset, input logic [TB_W-1:0] smp_tb,
+                          input bit at_now, input int k, input bit stale);
+    int seen = stale_seen;
+    bit taken;
+
+    if (cycle > step_seen_cycle + longint'(k)) begin
+      fail($sformatf("sample for cycle %0d after the step offered late", k));
+    end
+    while (cycle < step_seen_cycle + longint'(k)) begin
+      @(negedge clk);
+    end
+    if (src == 0) begin
+      pps_smp_valid = 1'b1;
+      pps_smp.offset = SOFS_W'(offset);
+      pps_smp.tb = at_now ? tod.tb : smp_tb;
+    end else begin
+      mbx_smp_valid = 1'b1;
+      mbx_smp.offset = SOFS_W'(offset);
+      mbx_smp.tb = at_now ? tod.tb : smp_tb;
+    end
+    @(posedge clk);
+    taken = (src == 0 ? pps_smp_ready : mbx_smp_ready) === 1'b1;
+    @(negedge clk);
+    pps_smp_valid = 1'b0;
+    mbx_smp_valid = 1'b0;
+    if (!taken) begin
+      fail($sformatf("sample for cycle %0d after the step not taken", k));
+    end else if (last_take_stale != stale) begin
+      fail($sformatf("sample in cycle %0d after the step: stale %0d by the rule, %0d intended", k,
+                     last_take_stale, stale));
+    end
+    for (int i = 0; i < STALE_WAIT && stale_seen == seen; i++) begin
+      @(negedge clk);
+    end
+    if (stale_seen - seen != int'(stale)) begin
+      fail($sformatf("sample in cycle %0d after the step: %0d stale events, %0d expected", k,
+                     stale_seen - seen, stale));
+    end
+    if (!stale) begin
+      wait_idle();
+    end
+  endtask
+
+  // Samples across software and servo steps with SERVO_STEP_COUNT 1. Each
+  // one measured before a landing carries the old offset and would step
+  // again if it were used.
+  task automatic case_stale();
+    real             interval_ns = 10_000.0;
+    longint          interval_raw = 64'd10_000 * 65536;
+    longint          old_offset = 64'sd20_000 * 65536;
+    logic [TB_W-1:0] early_tb;
+    int              rises;
+
+    $display("%0t samples across steps", $realtime);
+    configure_loop(1, interval_ns, 0.5, 0.2, 2, 3, 1000, 0, 4_000_000);
+    cfg.step_count = RUN_W'(1);
+    run_cycles(4);
+    enable(1'b1);
+    for (int i = 0; i < 4; i++) begin
+      send_ns(1, 20.0 - 5.0 * real'(i), interval_ns);
+    end
+    updates_expected = updates_seen;
+    rises = step_rises;
+
+    // software step, samples in flight and one measured before the landing
+    advance_to(last_tb[1] + interval_raw);
+    pulse_sw_step();
+    offer_at(1, old_offset, tod.tb, 1'b1, 3, 1'b1);
+    offer_at(0, old_offset, tod.tb, 1'b1, 16, 1'b0);
+    early_tb = tod.tb;
+    offer_at(1, old_offset, early_tb, 1'b0, 40, 1'b1);
+    offer_at(1, old_offset, tod.tb + TB_W'(interval_raw), 1'b0, LANDING_EDGES - 1, 1'b1);
+    offer_at(1, old_offset, early_tb, 1'b0, 80, 1'b1);
+    offer_at(1, old_offset, rule_landing - 1'b1, 1'b0, 100, 1'b1);
+    expect_used(1'b0);
+    offer_at(1, 64'sd30 * 65536, rule_landing, 1'b0, 120, 1'b0);
+    expect_used(1'b1);
+    last_tb[1] = longint'(rule_landing);
+
+    // a sample in the landing cycle is measured at the landing
+    advance_to(last_tb[1] + interval_raw);
+    pulse_sw_step();
+    offer_at(1, 64'sd10 * 65536, '0, 1'b1, LANDING_EDGES, 1'b0);
+    expect_used(1'b1);
+    last_tb[1] = longint'(rule_landing);
+    if (step_rises != rises) begin
+      fail($sformatf("%0d servo steps around software steps", step_rises - rises));
+    end
+
+    // servo step, then samples in flight and one measured before the landing
+    send_ns(1, 20_000.0, interval_ns);
+    expect_used(1'b1);
+    offer_at(1, old_offset, tod.tb, 1'b1, 8, 1'b1);
+    early_tb = tod.tb;
+    offer_at(1, old_offset, early_tb, 1'b0, 40, 1'b1);
+    offer_at(1, old_offset, early_tb, 1'b0, 75, 1'b1);
+    expect_used(1'b0);
+    send_ns(1, 5.0, interval_ns);
+    expect_used(1'b1);
+    if (step_rises != rises + 1) begin
+      fail($sformatf("%0d servo steps for one large offset", step_rises - rises));
+    end
+
+    // a software step in the cycle after the handshake cancels the step
+    advance_to(last_tb[1] + interval_raw);
+    mbx_smp_valid = 1'b1;
+    mbx_smp.offset = SOFS_W'(old_offset);
+    mbx_smp.tb = tod.tb;
+    last_tb[1] = longint'(tod.tb);
+    @(posedge clk);
+    if (mbx_smp_ready !== 1'b1) begin
+      fail("sample before the software step not taken");
+    end
+    @(negedge clk);
+    mbx_smp_valid = 1'b0;
+    pulse_sw_step();
+    wait_idle();
+    run_cycles(20);
+    expect_used(1'b1);
+    if (step_rises != rises + 1 || step_req !== 1'b0) begin
+      fail("servo step from a sample taken before a software step");
+    end
+
+    check_stale(8);
     enable(1'b0);
   endtask
 
@@ -1097,6 +1312,9 @@ module tb;
     ack_hold = 1'b0;
     ack_delay_max = 0;
     ready_in_reset = 0;
+    stale_expected = 0;
+    stale_seen = 0;
+    step_rises = 0;
     last_tb = '{0, 0};
     mtsu_servo_model_reset();
     mtsu_servo_model_ref_set(0.0, 0.0, 0.0, 2.0, seed);
@@ -1107,6 +1325,8 @@ module tb;
     if ($value$plusargs("case=%s", case_name)) begin
       if (case_name == "step_at_sample") begin
         case_step_at_sample();
+      end else if (case_name == "stale") begin
+        case_stale();
       end else begin
         fail($sformatf("unknown case %s", case_name));
       end
@@ -1135,6 +1355,7 @@ module tb;
                kinds[UPD_STEP], kinds[UPD_REJECT], kinds[UPD_PI]);
       $display("clamped updates %0d, holdover entries %0d, exits %0d, steps checked %0d", clamps,
                hold_enters, hold_leaves, steps_checked);
+      check_stale(0);
       if (kinds[UPD_STEP] == 0 || kinds[UPD_REJECT] == 0 || kinds[UPD_PI] < 100 ||
           kinds[UPD_STEP_COUNT] == 0 || clamps == 0 || hold_enters == 0 || hold_leaves == 0) begin
         fail("a decision kind, clamp or holdover was never seen");
