@@ -349,140 +349,140 @@ module mtsu_servo
     y_cin_low  = 1'b0;
     y_cin_high = 1'b0;
 
-    case (1'b1)
-      // time base less the landing of the last step
-      seq_hot_q[ST_STALE]: begin
-        x_a       = ACC_W'(smp_tb_q);
-        x_b       = ~ACC_W'(landing_q);
-        x_cin_low = 1'b1;
-      end
+    // The state is one-hot, so every selected operand is ORed in. A
+    // priority chain over all states in front of the adder inputs missed
+    // the cycle.
 
-      // time base less the next boundary plus the tolerance (x), and the
-      // same for the boundary after it (y)
-      seq_hot_q[ST_GATE]: begin
-        x_a        = ACC_W'(smp_tb_q);
-        x_b        = ACC_W'(tolerance_q);
-        x_c        = ~ACC_W'(gate_q);
-        x_cin_high = 1'b1;
-        y_a        = ACC_W'(smp_tb_q);
-        y_b        = sext_span(restart_tol_q);
-        y_c        = ~ACC_W'(gate_q);
-        y_cin_high = 1'b1;
-      end
+    // time base less the landing of the last step
+    if (seq_hot_q[ST_STALE]) begin
+      x_a |= ACC_W'(smp_tb_q);
+      x_b |= ~ACC_W'(landing_q);
+      x_cin_low |= 1'b1;
+    end
 
-      // boundary after this sample (x), and the negated offset (y)
-      seq_hot_q[ST_GRID]: begin
-        x_a       = grid_restart_q ? ACC_W'(smp_tb_q) : ACC_W'(gate_q);
-        x_b       = ACC_W'(interval_tb_q);
-        y_a       = ~ofs_ext;
-        y_cin_low = 1'b1;
-      end
+    // time base less the next boundary plus the tolerance (x), and the
+    // same for the boundary after it (y)
+    if (seq_hot_q[ST_GATE]) begin
+      x_a |= ACC_W'(smp_tb_q);
+      x_b |= ACC_W'(tolerance_q);
+      x_c |= ~ACC_W'(gate_q);
+      x_cin_high |= 1'b1;
+      y_a |= ACC_W'(smp_tb_q);
+      y_b |= sext_span(restart_tol_q);
+      y_c |= ~ACC_W'(gate_q);
+      y_cin_high |= 1'b1;
+    end
 
-      // offset above the threshold (x) or below its negation (y), minus one
-      seq_hot_q[ST_THRESH]: begin
-        x_a = ofs_ext;
-        x_b = ~thresh_ext;
-        y_a = neg_ofs_q;
-        y_b = ~thresh_ext;
-      end
+    // boundary after this sample (x), and the negated offset (y)
+    if (seq_hot_q[ST_GRID]) begin
+      x_a |= grid_restart_q ? ACC_W'(smp_tb_q) : ACC_W'(gate_q);
+      x_b |= ACC_W'(interval_tb_q);
+      y_a |= ~ofs_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // frequency term clamped, with P at zero
-      seq_hot_q[ST_RUN_CLAMP]: begin
-        x_a = sext_ofs(freq_q);
-        x_b = ~limit_ext;
-        y_a = ~sext_ofs(freq_q);
-        y_b = ~limit_ext;
-        y_cin_low = 1'b1;
-      end
+    // offset above the threshold (x) or below its negation (y), minus one
+    if (seq_hot_q[ST_THRESH]) begin
+      x_a |= ofs_ext;
+      x_b |= ~thresh_ext;
+      y_a |= neg_ofs_q;
+      y_b |= ~thresh_ext;
+    end
 
-      // offset less the first offset of the run, both ways
-      seq_hot_q[ST_SLOPE_DIFF]: begin
-        x_a       = ofs_ext;
-        x_b       = ~first_ext;
-        x_cin_low = 1'b1;
-        y_a       = first_ext;
-        y_b       = ~ofs_ext;
-        y_cin_low = 1'b1;
-      end
+    // frequency term clamped, with P at zero
+    if (seq_hot_q[ST_RUN_CLAMP]) begin
+      x_a |= sext_ofs(freq_q);
+      x_b |= ~limit_ext;
+      y_a |= ~sext_ofs(freq_q);
+      y_b |= ~limit_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // floor of the signed product over 2^16
-      seq_hot_q[ST_SLOPE_RES], seq_hot_q[ST_P_RES], seq_hot_q[ST_I_RES]: begin
-        x_a        = prod_high ^ {ACC_W{prod_neg_q}};
-        x_b        = prod_carry ^ {ACC_W{prod_neg_q}};
-        x_cin_low  = prod_neg_q;
-        x_cin_high = prod_neg_q && !prod_sticky;
-      end
+    // offset less the first offset of the run, both ways
+    if (seq_hot_q[ST_SLOPE_DIFF]) begin
+      x_a |= ofs_ext;
+      x_b |= ~first_ext;
+      x_cin_low |= 1'b1;
+      y_a |= first_ext;
+      y_b |= ~ofs_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // frequency term less the slope
-      seq_hot_q[ST_SLOPE_F]: begin
-        x_a       = sext_ofs(freq_q);
-        x_b       = ~x_sum;
-        x_cin_low = 1'b1;
-      end
+    // floor of the signed product over 2^16
+    if (seq_hot_q[ST_SLOPE_RES] || seq_hot_q[ST_P_RES] || seq_hot_q[ST_I_RES]) begin
+      x_a |= prod_high ^ {ACC_W{prod_neg_q}};
+      x_b |= prod_carry ^ {ACC_W{prod_neg_q}};
+      x_cin_low |= prod_neg_q;
+      x_cin_high |= prod_neg_q && !prod_sticky;
+    end
 
-      // clamp of the last sum
-      seq_hot_q[ST_SLOPE_CLAMP], seq_hot_q[ST_PI_F_CLAMP], seq_hot_q[ST_PI_ADJ_CLAMP]: begin
-        x_a       = x_sum;
-        x_b       = ~limit_ext;
-        y_a       = ~x_sum;
-        y_b       = ~limit_ext;
-        y_cin_low = 1'b1;
-      end
+    // frequency term less the slope
+    if (seq_hot_q[ST_SLOPE_F]) begin
+      x_a |= sext_ofs(freq_q);
+      x_b |= ~x_sum;
+      x_cin_low |= 1'b1;
+    end
 
-      // magnitude rounded to whole nanoseconds, ties away from zero
-      seq_hot_q[ST_STEP_ROUND]: begin
-        x_a = abs_ofs;
-        x_b = HALF_NS;
-      end
+    // clamp of the last sum
+    if (seq_hot_q[ST_SLOPE_CLAMP] || seq_hot_q[ST_PI_F_CLAMP] || seq_hot_q[ST_PI_ADJ_CLAMP]) begin
+      x_a |= x_sum;
+      x_b |= ~limit_ext;
+      y_a |= ~x_sum;
+      y_b |= ~limit_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // seconds and nanoseconds of the step
-      seq_hot_q[ST_STEP_SPLIT]: begin
-        x_a       = ACC_W'(step_mag_q);
-        x_b       = ~TWO_SEC;
-        x_cin_low = 1'b1;
-        y_a       = ACC_W'(step_mag_q);
-        y_b       = ~ONE_SEC;
-        y_cin_low = 1'b1;
-      end
+    // magnitude rounded to whole nanoseconds, ties away from zero
+    if (seq_hot_q[ST_STEP_ROUND]) begin
+      x_a |= abs_ofs;
+      x_b |= HALF_NS;
+    end
 
-      // distance from the prediction beyond the threshold, both ways
-      seq_hot_q[ST_OUT_PRED]: begin
-        x_a       = ofs_ext;
-        x_b       = ~sext_ofs(pred_q);
-        x_c       = ~outlier_ext;
-        x_cin_low = 1'b1;
-        y_a       = sext_ofs(pred_q);
-        y_b       = ~ofs_ext;
-        y_c       = ~outlier_ext;
-        y_cin_low = 1'b1;
-      end
+    // seconds and nanoseconds of the step
+    if (seq_hot_q[ST_STEP_SPLIT]) begin
+      x_a |= ACC_W'(step_mag_q);
+      x_b |= ~TWO_SEC;
+      x_cin_low |= 1'b1;
+      y_a |= ACC_W'(step_mag_q);
+      y_b |= ~ONE_SEC;
+      y_cin_low |= 1'b1;
+    end
 
-      // distance from the last rejected sample beyond the threshold
-      seq_hot_q[ST_OUT_RUN]: begin
-        x_a       = ofs_ext;
-        x_b       = ~sext_ofs(reject_ofs_q);
-        x_c       = ~outlier_ext;
-        x_cin_low = 1'b1;
-        y_a       = sext_ofs(reject_ofs_q);
-        y_b       = ~ofs_ext;
-        y_c       = ~outlier_ext;
-        y_cin_low = 1'b1;
-      end
+    // distance from the prediction beyond the threshold, both ways
+    if (seq_hot_q[ST_OUT_PRED]) begin
+      x_a |= ofs_ext;
+      x_b |= ~sext_ofs(pred_q);
+      x_c |= ~outlier_ext;
+      x_cin_low |= 1'b1;
+      y_a |= sext_ofs(pred_q);
+      y_b |= ~ofs_ext;
+      y_c |= ~outlier_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // new frequency term before its clamp
-      seq_hot_q[ST_PI_F]: begin
-        x_a = sext_ofs(freq_q);
-        x_b = x_sum;
-      end
+    // distance from the last rejected sample beyond the threshold
+    if (seq_hot_q[ST_OUT_RUN]) begin
+      x_a |= ofs_ext;
+      x_b |= ~sext_ofs(reject_ofs_q);
+      x_c |= ~outlier_ext;
+      x_cin_low |= 1'b1;
+      y_a |= sext_ofs(reject_ofs_q);
+      y_b |= ~ofs_ext;
+      y_c |= ~outlier_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // adjustment before its clamp
-      seq_hot_q[ST_PI_ADJ]: begin
-        x_a = sext_ofs(freq_new_q);
-        x_b = prop_q;
-      end
+    // new frequency term before its clamp
+    if (seq_hot_q[ST_PI_F]) begin
+      x_a |= sext_ofs(freq_q);
+      x_b |= x_sum;
+    end
 
-      default: ;
-    endcase
+    // adjustment before its clamp
+    if (seq_hot_q[ST_PI_ADJ]) begin
+      x_a |= sext_ofs(freq_new_q);
+      x_b |= prop_q;
+    end
   end
 
   // ==========================================================================
@@ -814,10 +814,10 @@ module mtsu_servo
         kind_q     <= UPD_STEP;
       end
 
+      // A rejection leaves F and the adjustment alone at the commit, so
+      // the outlier compare stays off the enables of the result registers.
       if (reject_done) begin
         new_outlier_run_q <= next_outlier_run;
-        freq_new_q        <= freq_q;
-        adj_new_q         <= adj_q;
         kind_q            <= UPD_REJECT;
       end
 
@@ -941,10 +941,12 @@ module mtsu_servo
 
       // commit of an update
       if (finish) begin
-        first_q          <= 1'b0;
-        stat_ofs_q       <= ofs_q;
-        freq_q           <= freq_new_q;
-        adj_q            <= adj_new_q;
+        first_q    <= 1'b0;
+        stat_ofs_q <= ofs_q;
+        if (kind_q != UPD_REJECT) begin
+          freq_q <= freq_new_q;
+          adj_q  <= adj_new_q;
+        end
         evt_q.update     <= 1'b1;
         evt_q.kind       <= kind_q;
         evt_q.hold_leave <= state_q == SRV_HOLDOVER;
