@@ -2057,7 +2057,8 @@ register block passes to the time-of-day counter while SERVO_CTRL.EN is set,
 and it requests steps through the register block. Updates come at most once
 per update interval of at least 10 µs, so one small sequential datapath
 serves every update: two three-input adders, one multiplier and a
-sequencer. One instance serves the block. The unit holds four submodules:
+sequencer. One instance serves the block. The servo also tracks the
+landing of each step and discards samples measured before it. The unit holds four submodules:
 ``mtsu_servo_intake`` (sample handshake and working settings),
 ``mtsu_servo_add`` (the adder, two instances), ``mtsu_servo_mul`` (the
 multiplier) and ``mtsu_servo_hold`` (the holdover timer).
@@ -2134,7 +2135,13 @@ state from the next state and phase. The operand selects and the result
 loads take the one-hot copy. Each enable loads about a hundred flops, and a
 decode of the state in front of them did not fit the core clock. The
 registered enables equal the decodes in every cycle, so the latencies below
-are unchanged.
+are unchanged. Each operand is the OR of the terms of the states whose
+one-hot bit is set, because a priority chain over all states did not fit
+either, and a case marked unique is checked by the simulator before the
+reset has made the copy one-hot.
+A rejected sample leaves F and the adjustment alone at the commit instead
+of copying them into the result registers, which keeps the outlier compare
+off the load enables of those registers.
 
 ``mtsu_servo_mul`` multiplies an unsigned 48-bit magnitude by an unsigned
 32-bit gain. It adds two partial products per cycle into a carry-save upper
@@ -2147,9 +2154,12 @@ bits. This gives floor(±p / 2^16) exactly for both signs. Products are
 therefore exact, and F, P and the adjustment are the results of section 8.5
 in integer arithmetic, with no rounding other than the specified shifts.
 
-The update grid of section 8.5 of the interface specification is kept as
-the next boundary B, a 64-bit time-base value. Every sample starts with the
-gate operation, which forms T − B + G (x) and T − B + G − I (y) from the
+Every sample of the selected source starts with the stale operation, which
+forms T − L from the sample time base T and the landing L of the last step
+(section 4.11.4). A stale sample is discarded there and pulses
+``evt.stale``. The update grid of section 8.5 of the interface
+specification is kept as the next boundary B, a 64-bit time-base value. A
+sample that is not stale takes the gate operation, which forms T − B + G (x) and T − B + G − I (y) from the
 sample time base T. A sample that is neither a first sample nor has x at
 or above zero is discarded there. A used sample then takes the grid
 operation, which forms the boundary after it (x) and −O (y). The boundary
@@ -2172,18 +2182,21 @@ PI update        outlier tests as above when enabled, multiply \|O\| by KP, floo
 ================ ==================================================================
 
 The following table gives the cycles from the handshake cycle of a sample
-to ``evt.update``, as measured in simulation. Ready is low from the cycle
-after the handshake until the cycle of ``evt.update``, and after a step
-decision until the step is acknowledged.
+to ``evt.update``, or to ``evt.stale`` for a stale sample. They are the
+figures measured in simulation before the stale operation was added, plus
+its five cycles. Ready is low from the cycle after the handshake until the
+cycle of ``evt.update``, and after a step decision until the step is
+acknowledged.
 
 ================ ================
 Decision         Cycles
 ================ ================
-Not used (gate)  8 (ready again)
-Step counted     24
-Step taken       67
-Rejected         24 to 29
-PI update        85 to 95
+Stale            8 (ready again)
+Not used (gate)  13 (ready again)
+Step counted     29
+Step taken       72
+Rejected         29 to 34
+PI update        90 to 100
 ================ ================
 
 ``evt.update`` is high for one cycle per used sample. In that cycle
@@ -2204,25 +2217,55 @@ The state is STEP_RUN and ``stat.step_wait`` is set while the request waits.
 No sample is taken during the wait, so each sample sees the step applied or
 cancelled. The request is dropped without an acknowledge in the cycle after
 ``sw_step``, and within two cycles of SERVO_CTRL.EN falling. The register
-block must not issue a servo step once the request is low. A software step during an update cancels the step
-that the update decides: ``evt.update`` reports the kind "step taken" but no
-request is raised.
+block must not issue a servo step once the request is low. A software step
+that arrives after the handshake of a sample cancels the step that the
+update of that sample decides: ``evt.update`` reports the kind "step taken"
+but no request is raised. A software step in the handshake cycle itself
+makes the sample stale (section 4.11.4), so it decides nothing.
 
-4.11.4 Holdover
+4.11.4 Steps in flight and stale samples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both kinds of step reach the servo in the cycle after their issue edge w,
+as ``sw_step`` or ``step_ack``. Either one sets an in-flight flag and loads
+a counter with 58. The counter runs down once per cycle, and in the cycle in
+which it reads zero the time base on ``tod.tb`` is E(w + 59), the first
+value of the new epoch of section 7.2 of the interface specification. That
+value is latched as the landing L, a valid flag is set and the flag clears.
+No port from the time-of-day counter is needed, because the latency is
+fixed. Steps of size zero from latency or asymmetry writes never reach the
+servo and leave L alone.
+
+In the cycle after the handshake of a sample of the selected source, the
+in-flight flag and the valid flag are copied. The stale operation then
+finds the sample stale when it was in flight, or when L is valid and T − L
+is negative at bit 63. The landing is dropped at the second change of
+time-base bit 61 (bit 45 of the nanoseconds) after it, between 2^45 and
+2^46 ns later, which is long before the sign of T − L can wrap at 2^63
+time-base units. L and its flags are kept across EN and SRC changes and are
+cleared only by the reset.
+
+A stale sample returns the sequencer to idle. It restarts the holdover
+timer, because the timer restarts on every take, and leaves the grid, the
+runs, the prediction, F, P and the state as they were. The register block
+counts ``evt.stale`` in SERVO_STALE_CNT.
+
+4.11.5 Holdover
 ~~~~~~~~~~~~~~~
 
 ``mtsu_servo_hold`` registers ``tod.tb`` and subtracts the time base at its
 last restart in three segments (fraction, 24 bits, 24 bits), one per cycle,
 then compares the whole nanoseconds elapsed with SERVO_HOLDOVER. The flag is
 masked for five cycles after a restart. The timer restarts when EN is set,
-when SRC changes and when a sample of the selected source is taken, with the
-time base of that cycle. Holdover is entered from TRACK or STEP_RUN with the
+when SRC changes and when a sample of the selected source is taken, stale or
+not, with the time base of that cycle. Holdover is entered from TRACK or STEP_RUN with the
 sequencer idle: the adjustment becomes F (P zero), F is kept, the step and
 outlier runs and the prediction are cleared, and ``evt.hold_enter`` pulses.
-The next sample of the selected source is used as a first sample and
-starts a new grid, and ``evt.hold_leave`` pulses with its ``evt.update``.
+The next sample of the selected source that is not stale is used as a
+first sample and starts a new grid, and ``evt.hold_leave`` pulses with its
+``evt.update``.
 
-4.11.5 Enable, restart and source change
+4.11.6 Enable, restart and source change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Setting EN clears F, the adjustment, the runs and the prediction, sets the
@@ -2230,12 +2273,14 @@ state to TRACK and marks the next sample as a first sample. Clearing EN sets
 the state to OFF with F and the adjustment zero, so ``rate`` returns to
 ``nominal``, and takes effect at the next settle cycle (at most one update
 later). ``sw_step`` sets a pending restart, applied when the sequencer is
-idle: the runs and the prediction are cleared and the next sample is used
-as a first sample. F and P are kept, and a state of STEP_RUN
+idle and not starting on a sample: the runs and the prediction are cleared
+and the next sample is used as a first sample. A restart applied in the
+cycle in which the sequencer starts would clear the pending flag before the
+update ends, and the update could then request a step. F and P are kept, and a state of STEP_RUN
 becomes TRACK. A change of SRC does the same and also restarts the holdover
 timer. It keeps a waiting step request.
 
-4.11.6 Rate word
+4.11.7 Rate word
 ~~~~~~~~~~~~~~~~
 
 ``nominal`` is registered on entry, and ``rate`` is ``nominal`` plus the
@@ -2243,7 +2288,7 @@ sign-extended adjustment, added in two 22-bit stages whose halves always
 belong to one adjustment. ``rate`` changes two cycles after ``stat.adj`` and
 three cycles after ``nominal``.
 
-4.11.7 Reset
+4.11.8 Reset
 ~~~~~~~~~~~~
 
 Every register has an asynchronous reset. After reset the state is OFF, the
@@ -2251,7 +2296,7 @@ working settings hold the reset values of the register map, ``rate`` is
 ``RATE_NOMINAL``, no request is raised and both ready outputs are low until
 the second rising edge after the release.
 
-4.11.8 Corner cases
+4.11.9 Corner cases
 ~~~~~~~~~~~~~~~~~~~
 
 The following table lists how the servo handles corner cases, as section 8
@@ -2272,25 +2317,33 @@ Limit lowered below a held F             Holdover copies F without a new clamp,
                                          and the counter clamps the rate
 Software step during an update           The update completes and any step it
                                          decides is cancelled
+Software step in the handshake cycle     The sample is stale and discarded
+Sample in flight or measured before a    Discarded before the grid, counted,
+step landed                              restarts only the holdover timer
 No sample near a grid boundary           The next used sample starts the grid
                                          again at its own time base
 Step wait                                Samples wait in the reference capture
                                          until the acknowledge
 ======================================== ==========================================
 
-4.11.9 Implementation results
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+4.11.10 Implementation results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The following table gives synthesis results of the unit alone for ASAP7 at
-the slow corner and a 1.739 ns clock, with ideal clocks.
+the slow corner and a 1.739 ns clock, with ideal clocks, as
+``make synth-units`` runs it for ``mtsu_servo``. The worst path starts at
+the ``sw_step`` input, which the unit constraints delay by half a period,
+and ends at the landing registers. The worst path by the layout estimate
+runs from the sequencer state into the servo state.
 
 ============================= ===============
 Quantity                      Value
 ============================= ===============
-Cells                         8,648
-Registers                     2,380
-Area                          1,521 µm²
-Worst setup slack             +82 ps
-Setup slack, layout estimate  +22 ps
+Cells                         9,427
+Registers                     2,556
+Area                          1,644 µm²
+Worst setup slack             +103 ps
+Register to register          +148 ps
+Setup slack, layout estimate  +69 ps
 Worst hold slack (fast)       +31 ps
 ============================= ===============

@@ -219,8 +219,9 @@ same way. The following table lists the cases found and their fixes.
      - ``make synth`` and ``make pnr`` timing reports
 
 The changes above were read again in the same way, which found the cases
-below. They are not fixed in this release of the RTL. Each has a directed
-unit case that fails and is listed with the known failures.
+below. Each has a directed unit case. A row whose fix reads "None yet" is
+not fixed in this release of the RTL, and its case fails and is listed with
+the known failures.
 
 .. list-table::
    :header-rows: 1
@@ -259,8 +260,26 @@ unit case that fails and is listed with the known failures.
    * - 4.8
      - A software step in the handshake cycle of a sample does not cancel
        the step that the update of that sample decides, so the offset is
-       corrected twice.
+       corrected twice. The restart after the software step was applied in
+       the cycle in which the update started and cleared the pending flag
+       that cancels the step.
      - medium
-     - None yet.
-     - ``servo_step_at_sample`` (fails)
+     - The restart waits until the sequencer is idle and not starting. A
+       sample taken in the cycle of the software step is stale (row 4.9)
+       and decides nothing. A software step cancels every servo step decided
+       from a sample taken before it lands.
+     - ``servo_step_at_sample``, ``servo_stale``
+   * - 4.9
+     - Samples captured between a step request (software or servo) and its
+       landing carry the old offset and were used as the first sample after
+       the step. With SERVO_STEP_COUNT of 1, a sample in flight across a
+       software step of 20 us is over the threshold and requests a second,
+       servo, step of the same size.
+     - high
+     - The servo finds the landing E(w + 59) of every software and servo
+       step on its own and discards every sample taken before the landing
+       or with a time base before it. Discarded samples restart only the
+       holdover timer and are counted in SERVO_STALE_CNT (interface
+       specification, section 8.7).
+     - ``servo_stale``
 
