@@ -53,6 +53,13 @@ module mtsu_servo
   localparam int OP_LAST = 4;
   localparam int PHASE_W = 3;
 
+  // A step lands on the 59th edge after the one that issues it, and a
+  // landing is dropped at the second toggle of time-base bit 45 of the
+  // nanoseconds after it, before the sign compare can wrap.
+  localparam int LANDING_EDGES = 59;
+  localparam int LANDING_W = 6;
+  localparam int AGE_BIT = TB_FRAC_W + 45;
+
   localparam logic [ACC_W-1:0] HALF_NS = ACC_W'(1) << (TB_FRAC_W - 1);
   localparam logic [ACC_W-1:0] ONE_SEC = ACC_W'(64'd1_000_000_000);
   localparam logic [ACC_W-1:0] TWO_SEC = ACC_W'(64'd2_000_000_000);
@@ -60,6 +67,7 @@ module mtsu_servo
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_SETUP,
+    ST_STALE,
     ST_GATE,
     ST_GRID,
     ST_THRESH,
@@ -175,7 +183,17 @@ module mtsu_servo
   logic         [     ADJ_W-1:0] adj_q;
   logic         [    SOFS_W-1:0] stat_ofs_q;
 
+  logic                          flight_q;
+  logic         [ LANDING_W-1:0] flight_count_q;
+  logic         [      TB_W-1:0] landing_q;
+  logic                          landing_valid_q;
+  logic                          age_bit_q;
+  logic                          aged_q;
+  logic                          take_flight_q;
+  logic                          take_landed_q;
+
   logic                          finish;
+  logic                          stale;
   logic                          step_cancel;
   logic                          hold_restart;
   logic                          hold_expired;
@@ -331,133 +349,140 @@ module mtsu_servo
     y_cin_low  = 1'b0;
     y_cin_high = 1'b0;
 
-    case (1'b1)
-      // time base less the next boundary plus the tolerance (x), and the
-      // same for the boundary after it (y)
-      seq_hot_q[ST_GATE]: begin
-        x_a        = ACC_W'(smp_tb_q);
-        x_b        = ACC_W'(tolerance_q);
-        x_c        = ~ACC_W'(gate_q);
-        x_cin_high = 1'b1;
-        y_a        = ACC_W'(smp_tb_q);
-        y_b        = sext_span(restart_tol_q);
-        y_c        = ~ACC_W'(gate_q);
-        y_cin_high = 1'b1;
-      end
+    // The state is one-hot, so every selected operand is ORed in. A
+    // priority chain over all states in front of the adder inputs missed
+    // the cycle.
 
-      // boundary after this sample (x), and the negated offset (y)
-      seq_hot_q[ST_GRID]: begin
-        x_a       = grid_restart_q ? ACC_W'(smp_tb_q) : ACC_W'(gate_q);
-        x_b       = ACC_W'(interval_tb_q);
-        y_a       = ~ofs_ext;
-        y_cin_low = 1'b1;
-      end
+    // time base less the landing of the last step
+    if (seq_hot_q[ST_STALE]) begin
+      x_a |= ACC_W'(smp_tb_q);
+      x_b |= ~ACC_W'(landing_q);
+      x_cin_low |= 1'b1;
+    end
 
-      // offset above the threshold (x) or below its negation (y), minus one
-      seq_hot_q[ST_THRESH]: begin
-        x_a = ofs_ext;
-        x_b = ~thresh_ext;
-        y_a = neg_ofs_q;
-        y_b = ~thresh_ext;
-      end
+    // time base less the next boundary plus the tolerance (x), and the
+    // same for the boundary after it (y)
+    if (seq_hot_q[ST_GATE]) begin
+      x_a |= ACC_W'(smp_tb_q);
+      x_b |= ACC_W'(tolerance_q);
+      x_c |= ~ACC_W'(gate_q);
+      x_cin_high |= 1'b1;
+      y_a |= ACC_W'(smp_tb_q);
+      y_b |= sext_span(restart_tol_q);
+      y_c |= ~ACC_W'(gate_q);
+      y_cin_high |= 1'b1;
+    end
 
-      // frequency term clamped, with P at zero
-      seq_hot_q[ST_RUN_CLAMP]: begin
-        x_a = sext_ofs(freq_q);
-        x_b = ~limit_ext;
-        y_a = ~sext_ofs(freq_q);
-        y_b = ~limit_ext;
-        y_cin_low = 1'b1;
-      end
+    // boundary after this sample (x), and the negated offset (y)
+    if (seq_hot_q[ST_GRID]) begin
+      x_a |= grid_restart_q ? ACC_W'(smp_tb_q) : ACC_W'(gate_q);
+      x_b |= ACC_W'(interval_tb_q);
+      y_a |= ~ofs_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // offset less the first offset of the run, both ways
-      seq_hot_q[ST_SLOPE_DIFF]: begin
-        x_a       = ofs_ext;
-        x_b       = ~first_ext;
-        x_cin_low = 1'b1;
-        y_a       = first_ext;
-        y_b       = ~ofs_ext;
-        y_cin_low = 1'b1;
-      end
+    // offset above the threshold (x) or below its negation (y), minus one
+    if (seq_hot_q[ST_THRESH]) begin
+      x_a |= ofs_ext;
+      x_b |= ~thresh_ext;
+      y_a |= neg_ofs_q;
+      y_b |= ~thresh_ext;
+    end
 
-      // floor of the signed product over 2^16
-      seq_hot_q[ST_SLOPE_RES], seq_hot_q[ST_P_RES], seq_hot_q[ST_I_RES]: begin
-        x_a        = prod_high ^ {ACC_W{prod_neg_q}};
-        x_b        = prod_carry ^ {ACC_W{prod_neg_q}};
-        x_cin_low  = prod_neg_q;
-        x_cin_high = prod_neg_q && !prod_sticky;
-      end
+    // frequency term clamped, with P at zero
+    if (seq_hot_q[ST_RUN_CLAMP]) begin
+      x_a |= sext_ofs(freq_q);
+      x_b |= ~limit_ext;
+      y_a |= ~sext_ofs(freq_q);
+      y_b |= ~limit_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // frequency term less the slope
-      seq_hot_q[ST_SLOPE_F]: begin
-        x_a       = sext_ofs(freq_q);
-        x_b       = ~x_sum;
-        x_cin_low = 1'b1;
-      end
+    // offset less the first offset of the run, both ways
+    if (seq_hot_q[ST_SLOPE_DIFF]) begin
+      x_a |= ofs_ext;
+      x_b |= ~first_ext;
+      x_cin_low |= 1'b1;
+      y_a |= first_ext;
+      y_b |= ~ofs_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // clamp of the last sum
-      seq_hot_q[ST_SLOPE_CLAMP], seq_hot_q[ST_PI_F_CLAMP], seq_hot_q[ST_PI_ADJ_CLAMP]: begin
-        x_a       = x_sum;
-        x_b       = ~limit_ext;
-        y_a       = ~x_sum;
-        y_b       = ~limit_ext;
-        y_cin_low = 1'b1;
-      end
+    // floor of the signed product over 2^16
+    if (seq_hot_q[ST_SLOPE_RES] || seq_hot_q[ST_P_RES] || seq_hot_q[ST_I_RES]) begin
+      x_a |= prod_high ^ {ACC_W{prod_neg_q}};
+      x_b |= prod_carry ^ {ACC_W{prod_neg_q}};
+      x_cin_low |= prod_neg_q;
+      x_cin_high |= prod_neg_q && !prod_sticky;
+    end
 
-      // magnitude rounded to whole nanoseconds, ties away from zero
-      seq_hot_q[ST_STEP_ROUND]: begin
-        x_a = abs_ofs;
-        x_b = HALF_NS;
-      end
+    // frequency term less the slope
+    if (seq_hot_q[ST_SLOPE_F]) begin
+      x_a |= sext_ofs(freq_q);
+      x_b |= ~x_sum;
+      x_cin_low |= 1'b1;
+    end
 
-      // seconds and nanoseconds of the step
-      seq_hot_q[ST_STEP_SPLIT]: begin
-        x_a       = ACC_W'(step_mag_q);
-        x_b       = ~TWO_SEC;
-        x_cin_low = 1'b1;
-        y_a       = ACC_W'(step_mag_q);
-        y_b       = ~ONE_SEC;
-        y_cin_low = 1'b1;
-      end
+    // clamp of the last sum
+    if (seq_hot_q[ST_SLOPE_CLAMP] || seq_hot_q[ST_PI_F_CLAMP] || seq_hot_q[ST_PI_ADJ_CLAMP]) begin
+      x_a |= x_sum;
+      x_b |= ~limit_ext;
+      y_a |= ~x_sum;
+      y_b |= ~limit_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // distance from the prediction beyond the threshold, both ways
-      seq_hot_q[ST_OUT_PRED]: begin
-        x_a       = ofs_ext;
-        x_b       = ~sext_ofs(pred_q);
-        x_c       = ~outlier_ext;
-        x_cin_low = 1'b1;
-        y_a       = sext_ofs(pred_q);
-        y_b       = ~ofs_ext;
-        y_c       = ~outlier_ext;
-        y_cin_low = 1'b1;
-      end
+    // magnitude rounded to whole nanoseconds, ties away from zero
+    if (seq_hot_q[ST_STEP_ROUND]) begin
+      x_a |= abs_ofs;
+      x_b |= HALF_NS;
+    end
 
-      // distance from the last rejected sample beyond the threshold
-      seq_hot_q[ST_OUT_RUN]: begin
-        x_a       = ofs_ext;
-        x_b       = ~sext_ofs(reject_ofs_q);
-        x_c       = ~outlier_ext;
-        x_cin_low = 1'b1;
-        y_a       = sext_ofs(reject_ofs_q);
-        y_b       = ~ofs_ext;
-        y_c       = ~outlier_ext;
-        y_cin_low = 1'b1;
-      end
+    // seconds and nanoseconds of the step
+    if (seq_hot_q[ST_STEP_SPLIT]) begin
+      x_a |= ACC_W'(step_mag_q);
+      x_b |= ~TWO_SEC;
+      x_cin_low |= 1'b1;
+      y_a |= ACC_W'(step_mag_q);
+      y_b |= ~ONE_SEC;
+      y_cin_low |= 1'b1;
+    end
 
-      // new frequency term before its clamp
-      seq_hot_q[ST_PI_F]: begin
-        x_a = sext_ofs(freq_q);
-        x_b = x_sum;
-      end
+    // distance from the prediction beyond the threshold, both ways
+    if (seq_hot_q[ST_OUT_PRED]) begin
+      x_a |= ofs_ext;
+      x_b |= ~sext_ofs(pred_q);
+      x_c |= ~outlier_ext;
+      x_cin_low |= 1'b1;
+      y_a |= sext_ofs(pred_q);
+      y_b |= ~ofs_ext;
+      y_c |= ~outlier_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      // adjustment before its clamp
-      seq_hot_q[ST_PI_ADJ]: begin
-        x_a = sext_ofs(freq_new_q);
-        x_b = prop_q;
-      end
+    // distance from the last rejected sample beyond the threshold
+    if (seq_hot_q[ST_OUT_RUN]) begin
+      x_a |= ofs_ext;
+      x_b |= ~sext_ofs(reject_ofs_q);
+      x_c |= ~outlier_ext;
+      x_cin_low |= 1'b1;
+      y_a |= sext_ofs(reject_ofs_q);
+      y_b |= ~ofs_ext;
+      y_c |= ~outlier_ext;
+      y_cin_low |= 1'b1;
+    end
 
-      default: ;
-    endcase
+    // new frequency term before its clamp
+    if (seq_hot_q[ST_PI_F]) begin
+      x_a |= sext_ofs(freq_q);
+      x_b |= x_sum;
+    end
+
+    // adjustment before its clamp
+    if (seq_hot_q[ST_PI_ADJ]) begin
+      x_a |= sext_ofs(freq_new_q);
+      x_b |= prop_q;
+    end
   end
 
   // ==========================================================================
@@ -490,6 +515,9 @@ module mtsu_servo
   assign grid_open = !x_sum[TB_W-1];
   assign grid_past = !y_sum[TB_W-1];
 
+  // a sample taken before the landing, or measured before it
+  assign stale = take_flight_q || (take_landed_q && x_sum[TB_W-1]);
+
   assign big = !x_neg || !y_neg;
   assign outlier = !x_neg || !y_neg;
   assign outlier_check = (cfg_q.outlier_thresh != '0) && pred_valid_q;
@@ -518,9 +546,9 @@ module mtsu_servo
   // state are registered from the next state and phase. Decodes of the
   // state in front of their wide loads missed the cycle.
   function automatic logic is_op_state(input seq_state_e state);
-    return state inside {ST_GATE, ST_GRID, ST_THRESH, ST_RUN_CLAMP, ST_SLOPE_DIFF, ST_SLOPE_RES,
-        ST_SLOPE_F, ST_SLOPE_CLAMP, ST_STEP_ROUND, ST_STEP_SPLIT, ST_OUT_PRED, ST_OUT_RUN,
-        ST_P_RES, ST_I_RES, ST_PI_F, ST_PI_F_CLAMP, ST_PI_ADJ, ST_PI_ADJ_CLAMP};
+    return state inside {ST_STALE, ST_GATE, ST_GRID, ST_THRESH, ST_RUN_CLAMP, ST_SLOPE_DIFF,
+        ST_SLOPE_RES, ST_SLOPE_F, ST_SLOPE_CLAMP, ST_STEP_ROUND, ST_STEP_SPLIT, ST_OUT_PRED,
+        ST_OUT_RUN, ST_P_RES, ST_I_RES, ST_PI_F, ST_PI_F_CLAMP, ST_PI_ADJ, ST_PI_ADJ_CLAMP};
   endfunction
 
   function automatic logic is_mul_state(input seq_state_e state);
@@ -545,8 +573,15 @@ module mtsu_servo
       end
 
       ST_SETUP: begin
-        seq_d   = ST_GATE;
+        seq_d   = ST_STALE;
         phase_d = '0;
+      end
+
+      ST_STALE: begin
+        if (op_done) begin
+          phase_d = '0;
+          seq_d   = stale ? ST_IDLE : ST_GATE;
+        end
       end
 
       ST_GATE: begin
@@ -779,10 +814,10 @@ module mtsu_servo
         kind_q     <= UPD_STEP;
       end
 
+      // A rejection leaves F and the adjustment alone at the commit, so
+      // the outlier compare stays off the enables of the result registers.
       if (reject_done) begin
         new_outlier_run_q <= next_outlier_run;
-        freq_new_q        <= freq_q;
-        adj_new_q         <= adj_q;
         kind_q            <= UPD_REJECT;
       end
 
@@ -798,6 +833,51 @@ module mtsu_servo
   end
 
   // ==========================================================================
+  // Step landing
+  // ==========================================================================
+
+  // Both kinds of step are seen in the cycle after their issue edge w, and
+  // the time base 59 cycles later is E(w + 59), the first of the new epoch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q        <= 1'b0;
+      flight_count_q  <= '0;
+      landing_q       <= '0;
+      landing_valid_q <= 1'b0;
+      age_bit_q       <= 1'b0;
+      aged_q          <= 1'b0;
+    end else begin
+      age_bit_q <= tod.tb[AGE_BIT];
+
+      if (sw_step || step_ack) begin
+        flight_q       <= 1'b1;
+        flight_count_q <= LANDING_W'(LANDING_EDGES - 1);
+      end else if (flight_q && flight_count_q == '0) begin
+        flight_q        <= 1'b0;
+        landing_q       <= tod.tb;
+        landing_valid_q <= 1'b1;
+        aged_q          <= 1'b0;
+      end else if (flight_q) begin
+        flight_count_q <= flight_count_q - 1'b1;
+      end else if (landing_valid_q && tod.tb[AGE_BIT] != age_bit_q) begin
+        aged_q          <= 1'b1;
+        landing_valid_q <= !aged_q;
+      end
+    end
+  end
+
+  // flight and landing as they stand when the sample is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_flight_q <= 1'b0;
+      take_landed_q <= 1'b0;
+    end else if (take_used) begin
+      take_flight_q <= flight_q;
+      take_landed_q <= landing_valid_q;
+    end
+  end
+
+  // ==========================================================================
   // Loop state
   // ==========================================================================
 
@@ -806,7 +886,9 @@ module mtsu_servo
   // a software step during the update cancels the step that it decides
   assign step_cancel = restart_q || sw_step || !en_in_q;
 
-  assign restart_now = (seq_q == ST_IDLE) && cfg_q.en && restart_q;
+  // The restart waits while a sample taken before the software step starts
+  // its update, so that restart_q cancels any step the update decides.
+  assign restart_now = (seq_q == ST_IDLE) && cfg_q.en && restart_q && !take_used;
 
   assign hold_enter = settle && (seq_q == ST_IDLE) && cfg_q.en && en_in_q && !src_change &&
       hold_expired && (state_q == SRV_TRACK || state_q == SRV_STEP_RUN);
@@ -846,6 +928,7 @@ module mtsu_servo
       evt_q.step       <= 1'b0;
       evt_q.hold_enter <= 1'b0;
       evt_q.hold_leave <= 1'b0;
+      evt_q.stale      <= seq_hot_q[ST_STALE] && op_done && stale;
 
       if (sw_step) begin
         restart_q <= 1'b1;
@@ -858,10 +941,12 @@ module mtsu_servo
 
       // commit of an update
       if (finish) begin
-        first_q          <= 1'b0;
-        stat_ofs_q       <= ofs_q;
-        freq_q           <= freq_new_q;
-        adj_q            <= adj_new_q;
+        first_q    <= 1'b0;
+        stat_ofs_q <= ofs_q;
+        if (kind_q != UPD_REJECT) begin
+          freq_q <= freq_new_q;
+          adj_q  <= adj_new_q;
+        end
         evt_q.update     <= 1'b1;
         evt_q.kind       <= kind_q;
         evt_q.hold_leave <= state_q == SRV_HOLDOVER;
@@ -1108,6 +1193,21 @@ module mtsu_servo
   assert property (@(posedge clk) disable iff (!rst_n)
     op_load == (op_state && phase_q == '0) && mul_start == (mul_state && phase_q == '0) &&
     op_done == (op_state && phase_q == PHASE_W'(OP_LAST)));
+
+  // a step lands exactly LANDING_EDGES cycles after it is seen
+  a_landing_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sw_step || step_ack) && !flight_q |=> flight_q [* LANDING_EDGES] ##1 !flight_q &&
+        landing_valid_q && landing_q == $past(
+      tod.tb
+  ));
+
+  a_stale_not_used :
+  assert property (@(posedge clk) disable iff (!rst_n) evt.stale |-> !evt.update && seq_q == ST_IDLE);
+
+  a_flight_is_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_q == ST_STALE && op_done && take_flight_q |-> stale);
 
   a_hold_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) evt.hold_enter |-> state_q == SRV_HOLDOVER);
