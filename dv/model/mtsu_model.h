@@ -123,6 +123,29 @@ double mtsu_model_pps_rest(double t_ns, int epoch, int period, int offset);
 int    mtsu_model_pps_code(double t_ns, int epoch, int period, int step);
 double mtsu_model_tod_at(double t_ns, int epoch);
 
+/* ==========================================================================
+ * PPS output
+ * ========================================================================== */
+
+/* registers of mtsu_pps_model_write */
+#define MTSU_PPS_PERIOD        0
+#define MTSU_PPS_WIDTH         1
+#define MTSU_PPS_DELAY         2
+
+void      mtsu_pps_model_start(long long release_edge, long long rate);
+long long mtsu_pps_model_anchor(long long n, long long tb_visible);
+void      mtsu_pps_model_write(int reg, long long edge, long long value);
+void      mtsu_pps_model_step(long long edge, int neg, long long sec, long long ns);
+void      mtsu_pps_model_run(long long n);
+int       mtsu_pps_model_events(void);
+void      mtsu_pps_model_event(int i, long long *edge, int *level, int *code);
+long long mtsu_pps_model_tod(long long n);
+long long mtsu_pps_model_period(void);
+int       mtsu_pps_model_ambiguous(void);
+long long mtsu_pps_model_peek_tod(long long n);
+long long mtsu_pps_model_peek_reach(long long from, long long tick_ns);
+long long mtsu_pps_model_peek_rise(long long from, long long limit);
+
 #ifdef __cplusplus
 }
 #endif

@@ -72,6 +72,7 @@ typedef struct {
   int       state;
   int       step_run;
   int       outlier_run;
+  int       cancelled;
 } servo_result_t;
 
 #define RESULTS 16
@@ -82,6 +83,12 @@ static servo_result_t results[RESULTS];
 static int            result_head;
 static int            result_count;
 static servo_result_t last;
+
+/* stale-sample rule, kept across enable and source changes */
+static int            land_pending;
+static int            land_known;
+static long long      land_tb;
+static int            stale_count;
 
 /* ==========================================================================
  * Arithmetic
@@ -128,6 +135,10 @@ void mtsu_servo_model_reset(void)
   cfg.ref_period = 1000000000LL;
   result_head = 0;
   result_count = 0;
+  land_pending = 0;
+  land_known = 0;
+  land_tb = 0;
+  stale_count = 0;
 }
 
 void mtsu_servo_model_config(int en, int src, long long kp, long long ki, long long slope_gain,
@@ -187,13 +198,40 @@ int mtsu_servo_model_poll(long long tb_now)
   return 1;
 }
 
+/* A software step restarts the loop, and a step decided from a sample
+ * taken before it is cancelled. */
 void mtsu_servo_model_sw_step(long long tb_now)
 {
+  int i;
+
   st.first = 1;
   st.have_prediction = 0;
   st.outlier_run = 0;
   st.step_run = 0;
+  for (i = 0; i < result_count; i++) {
+    results[(result_head + i) % RESULTS].cancelled = 1;
+  }
   (void)tb_now;
+}
+
+/* A software or servo step requested at edge w: every sample whose
+ * handshake follows edge w is stale until the step lands. */
+void mtsu_servo_model_step_issued(void)
+{
+  land_pending = 1;
+}
+
+/* The step landed, land the time base E(w + 59) of its first new edge. */
+void mtsu_servo_model_step_landed(long long land)
+{
+  land_pending = 0;
+  land_known = 1;
+  land_tb = land;
+}
+
+int mtsu_servo_model_stale_count(void)
+{
+  return stale_count;
 }
 
 static int step_counting(double o)
@@ -258,6 +296,7 @@ static void push_result(void)
   r->state = st.step_run != 0 ? MTSU_SERVO_STEP_RUN : MTSU_SERVO_TRACK;
   r->step_run = st.step_run;
   r->outlier_run = st.outlier_run;
+  r->cancelled = 0;
   result_count++;
 }
 
@@ -270,6 +309,12 @@ int mtsu_servo_model_sample(int src, long long offset, long long tb, long long t
     return MTSU_SERVO_DISCARD;
   }
   st.last_arrival_tb = tb_now;
+
+  /* measured against the time of day before the last step */
+  if (land_pending || (land_known && (long long)((uint64_t)tb - (uint64_t)land_tb) < 0)) {
+    stale_count++;
+    return MTSU_SERVO_STALE;
+  }
 
   /* update grid, time base and tolerance in ns with 16 fraction bits */
   if (st.holdover) {
@@ -371,6 +416,11 @@ int mtsu_servo_model_outlier_run(void)
 int mtsu_servo_model_hold_leave(void)
 {
   return last.hold_leave;
+}
+
+int mtsu_servo_model_step_cancelled(void)
+{
+  return last.cancelled;
 }
 
 /* live state */

@@ -10,6 +10,7 @@ extern "C" {
 #endif
 
 /* update kinds, as upd_kind_e */
+#define MTSU_SERVO_STALE      -2
 #define MTSU_SERVO_DISCARD    -1
 #define MTSU_SERVO_STEP_COUNT 0
 #define MTSU_SERVO_STEP       1
@@ -53,6 +54,12 @@ int       mtsu_servo_model_poll(long long tb_now);
 void      mtsu_servo_model_sw_step(long long tb_now);
 void      mtsu_servo_model_ref_period(long long period_ns);
 
+/* Stale samples: a step requested (software or servo), then its landing
+ * with the time base of its first new edge. */
+void      mtsu_servo_model_step_issued(void);
+void      mtsu_servo_model_step_landed(long long land_tb);
+int       mtsu_servo_model_stale_count(void);
+
 /* live state, boundary in time-base units */
 long long mtsu_servo_model_boundary(void);
 int       mtsu_servo_model_holdover(void);
@@ -77,6 +84,7 @@ int       mtsu_servo_model_state(void);
 int       mtsu_servo_model_step_run(void);
 int       mtsu_servo_model_outlier_run(void);
 int       mtsu_servo_model_hold_leave(void);
+int       mtsu_servo_model_step_cancelled(void);
 
 /* ==========================================================================
  * Reference clock

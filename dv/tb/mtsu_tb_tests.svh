@@ -929,9 +929,11 @@
     drain(50000.0);
   endtask
 
+  `include "mtsu_tb_time_mon.svh"
   `include "mtsu_tb_tests_ref.svh"
   `include "mtsu_tb_tests_servo.svh"
   `include "mtsu_tb_tests_pps.svh"
+  `include "mtsu_tb_tests_time.svh"
 
   // The reference, servo and PPS output tests run in processes of their own.
   // A simulator that inlines tasks into their caller's process then builds
@@ -946,6 +948,9 @@
   bit    group_pps_go = 1'b0;
   bit    group_pps_done = 1'b0;
   bit    group_pps_found = 1'b0;
+  bit    group_time_go = 1'b0;
+  bit    group_time_done = 1'b0;
+  bit    group_time_found = 1'b0;
 
   initial begin
     wait (group_ref_go);
@@ -963,6 +968,12 @@
     wait (group_pps_go);
     run_pps_test(group_test, group_pps_found);
     group_pps_done = 1'b1;
+  end
+
+  initial begin
+    wait (group_time_go);
+    run_time_test(group_test, group_time_found);
+    group_time_done = 1'b1;
   end
 
   // ==========================================================================
@@ -1012,6 +1023,10 @@
           wait (group_pps_done);
         end
         if (!group_ref_found && !group_servo_found && !group_pps_found) begin
+          group_time_go = 1'b1;
+          wait (group_time_done);
+        end
+        if (!group_ref_found && !group_servo_found && !group_pps_found && !group_time_found) begin
           $fatal(1, "unknown test %s", name);
         end
       end

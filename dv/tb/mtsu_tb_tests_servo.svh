@@ -31,6 +31,10 @@
   import "DPI-C" function int mtsu_servo_model_poll(input longint tb_now);
   import "DPI-C" function void mtsu_servo_model_sw_step(input longint tb_now);
   import "DPI-C" function void mtsu_servo_model_ref_period(input longint period_ns);
+  import "DPI-C" function void mtsu_servo_model_step_issued();
+  import "DPI-C" function void mtsu_servo_model_step_landed(input longint land_tb);
+  import "DPI-C" function int mtsu_servo_model_stale_count();
+  import "DPI-C" function int mtsu_servo_model_step_cancelled();
   import "DPI-C" function longint mtsu_servo_model_boundary();
   import "DPI-C" function int mtsu_servo_model_pending();
   import "DPI-C" function int mtsu_servo_model_check(
@@ -85,6 +89,7 @@
   localparam logic [15:0] R_SERVO_STEP_CNT   = 16'h254;
   localparam logic [15:0] R_SERVO_OUTL_CNT   = 16'h258;
   localparam logic [15:0] R_SERVO_HOLD_CNT   = 16'h25C;
+  localparam logic [15:0] R_SERVO_STALE_CNT  = 16'h260;
   localparam logic [15:0] R_SRV_REF_CTRL     = 16'h300;
   localparam logic [15:0] R_SRV_PPS_WINDOW   = 16'h304;
   localparam logic [15:0] R_SRV_MBX_CTRL     = 16'h330;
@@ -124,6 +129,13 @@
   int                servo_hold_leaves;
   int                servo_mismatches;
   int                servo_update_kind    [$];
+  longint            servo_step_edge = -1;
+  longint            servo_sw_step_seen = -1;
+  bit                servo_step_allowed;
+  int                servo_cancelled;
+  longint            servo_pps_handshake = -1;
+  longint            servo_mbx_handshake = -1;
+  longint            servo_ack_edge = -1;
   longint            servo_grid_tb        [$];
   real               servo_grid_t         [$];
   bit                servo_grid_used      [$];
@@ -166,9 +178,14 @@
                  $signed(`MTSU_SERVO.stat.adj), mtsu_servo_model_adj(),
                  `MTSU_SERVO.evt.hold_leave));
     end
-    if (`MTSU_SERVO.evt.kind == UPD_STEP) begin
+    if (`MTSU_SERVO.evt.kind == UPD_STEP && mtsu_servo_model_step_cancelled()) begin
+      servo_cancelled++;
+      $display("%0t servo: update %0d decided a step that a software step cancels",
+               $realtime, servo_updates);
+    end else if (`MTSU_SERVO.evt.kind == UPD_STEP) begin
       servo_step_due = 1'b1;
       servo_step_due_cycle = servo_cycle;
+      servo_step_allowed = 1'b1;
     end
   endfunction
 
@@ -182,6 +199,8 @@
       servo_model_hold = 1'b0;
       servo_rtl_hold = 1'b0;
       servo_step_due = 1'b0;
+      servo_step_allowed = 1'b0;
+      servo_step_edge = -1;
       servo_cfg_seen = '0;
       servo_limit_seen = '0;
     end else begin
@@ -244,19 +263,39 @@
         servo_grid_used[servo_grid_used.size()-1] = 1'b1;
       end
 
+      // A software step taking effect at edge w restarts the loop and
+      // cancels the servo steps decided before it. Samples whose handshake
+      // follows edge w are stale until the landing on edge w + 59, and after
+      // it while their time base is before that edge's (section 8.7).
+      if (tt_sw_step_edge >= 0 && tt_sw_step_edge != servo_sw_step_seen &&
+          longint'(core_cycles) >= tt_sw_step_edge + 1) begin
+        servo_sw_step_seen = tt_sw_step_edge;
+        mtsu_servo_model_sw_step(servo_tb_now());
+        mtsu_servo_model_step_issued();
+        servo_step_edge = tt_sw_step_edge;
+        if (servo_step_due || `MTSU_SERVO.step_req) begin
+          servo_cancelled++;
+          $display("%0t servo: a waiting servo step is cancelled by a software step", $realtime);
+        end
+        servo_step_due = 1'b0;
+        servo_step_allowed = 1'b0;
+      end
+      if (servo_step_edge >= 0 && longint'(core_cycles) == servo_step_edge + 60) begin
+        mtsu_servo_model_step_landed(longint'(`MTSU_TOD_BUS.tb));
+        servo_step_edge = -1;
+      end
+
       // samples taken from the reference capture
       if (`MTSU_SERVO.pps_smp_valid && `MTSU_SERVO.pps_smp_ready) begin
+        servo_pps_handshake = longint'(core_cycles) - 1;
         void'(mtsu_servo_model_sample(0, longint'(`MTSU_SERVO.pps_smp.offset),
                                       longint'(`MTSU_SERVO.pps_smp.tb), servo_tb_now()));
       end
       if (`MTSU_SERVO.mbx_smp_valid && `MTSU_SERVO.mbx_smp_ready) begin
+        servo_mbx_handshake = longint'(core_cycles) - 1;
         void'(mtsu_servo_model_sample(1, longint'(`MTSU_SERVO.mbx_smp.offset),
                                       longint'(`MTSU_SERVO.mbx_smp.tb), servo_tb_now()));
       end
-      if (`MTSU_SERVO.sw_step) begin
-        mtsu_servo_model_sw_step(servo_tb_now());
-      end
-
       // updates
       if (`MTSU_SERVO.evt.update) begin
         servo_check_update();
@@ -285,6 +324,13 @@
       end
       if (`MTSU_SERVO.step_ack) begin
         servo_steps++;
+        servo_ack_edge = longint'(core_cycles);
+        if (!servo_step_allowed) begin
+          servo_fail("servo step issued with no update deciding it since the last software step");
+        end
+        servo_step_allowed = 1'b0;
+        mtsu_servo_model_step_issued();
+        servo_step_edge = longint'(core_cycles);
         mtsu_model_tod_step(int'(`MTSU_TOD_BUS.epoch), int'(`MTSU_SERVO.step.neg),
                             longint'(`MTSU_SERVO.step.sec), int'(`MTSU_SERVO.step.ns));
         u_tod_mon.expect_step(`MTSU_SERVO.step.neg, longint'(`MTSU_SERVO.step.sec),

@@ -1,0 +1,738 @@
+// ============================================================================
+// mtsu_tb_tests_time.svh : steps, PPS output settings and stale samples
+// ============================================================================
+
+  // ==========================================================================
+  // Placement helpers
+  // ==========================================================================
+
+  // one applied rate in ns with 16 fraction bits
+  localparam longint TT_RATE16 = longint'(RATE_NOMINAL >> 24);
+
+  longint tt_period_reg;
+  int     tt_mismatches;
+
+  task automatic tt_set_period(input longint period_ns);
+    reg_write(R_REF_PERIOD, 32'(period_ns));
+    tt_period_reg = period_ns;
+  endtask
+
+  // Time of day at edge r, in ns with 16 fraction bits, if no other step
+  // lands before it
+  function automatic longint tt_tod_at(input longint r);
+    return mtsu_pps_model_peek_tod(r);
+  endfunction
+
+  // Step amount in whole ns that brings the time of day at edge r to half
+  // a rate short of tick, so the tick rises on edge r
+  function automatic longint tt_amount_for(input longint r, input longint tick_ns);
+    longint t = tt_tod_at(r);
+    longint gap = tick_ns * 65536 - TT_RATE16 / 2 - t;
+
+    return gap >= 0 ? (gap + 32768) / 65536 : -((-gap + 32768) / 65536);
+  endfunction
+
+  // the first multiple of mult at or after from_ns that is not a multiple
+  // of not_mult
+  function automatic longint tt_tick_after(input longint from_ns, input longint mult,
+                                           input longint not_mult);
+    longint z = (from_ns / mult + 1) * mult;
+
+    while (not_mult > 0 && z % not_mult == 0) begin
+      z += mult;
+    end
+    return z;
+  endfunction
+
+  // the nearest multiple of mult to near_ns that is not a multiple of not_mult
+  function automatic longint tt_tick_near(input longint near_ns, input longint mult,
+                                          input longint not_mult);
+    longint below = (near_ns / mult) * mult;
+    longint above = below + mult;
+
+    for (int k = 0; k < 64; k++) begin
+      if (above % not_mult != 0) begin
+        return above;
+      end
+      if (below % not_mult != 0) begin
+        return below;
+      end
+      above += mult;
+      below -= mult;
+    end
+    return above;
+  endfunction
+
+  // Setup step requested at edge s0 that puts a tick of mult, and not of
+  // not_mult, on edge r of the stepped time
+  task automatic tt_setup_tick(input longint s0, input longint r, input longint mult,
+                               input longint not_mult, output longint tick_ns);
+    longint amount;
+
+    tick_ns = tt_tick_after(tt_tod_at(r) / 65536 + 100_000, mult, not_mult);
+    amount = tt_amount_for(r, tick_ns);
+    tt_load_step(amount);
+    tt_issue_at(amount, s0);
+  endtask
+
+  task automatic tt_wait_edge(input longint n);
+    while (longint'(core_cycles) < n) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // STEP_CTRL.BUSY read back to back from the ISSUE write at edge w until it
+  // clears. A read samples in the cycle after its AR handshake, and BUSY must
+  // be set there from the cycle after edge w until the landing at w + 59.
+  task automatic tt_busy_poll(input string name, input longint w);
+    logic [31:0] data;
+    int          reads = 0;
+    longint      clear = -1;
+
+    forever begin
+      longint sampled;
+
+      reg_read(R_STEP_CTRL, data);
+      sampled = tt_edge_of(u_axil.last_ar_ns) + 2;
+      reads++;
+      if (sampled >= w + 1 && sampled <= w + TT_LAND_EDGES && !data[31]) begin
+        tb_error($sformatf("%s: STEP_CTRL.BUSY clear in cycle %0d after the request, before the landing",
+                           name, sampled - w));
+      end
+      if (sampled >= w + 66 && data[31]) begin
+        tb_error($sformatf("%s: STEP_CTRL.BUSY still set in cycle %0d after the request", name,
+                           sampled - w));
+      end
+      if (!data[31] && sampled > w) begin
+        clear = sampled - w;
+        break;
+      end
+      if (reads > 100) begin
+        tb_error($sformatf("%s: STEP_CTRL.BUSY never cleared", name));
+        break;
+      end
+    end
+    $display("%s: %0d reads of STEP_CTRL, BUSY first read clear in cycle %0d after the request",
+             name, reads, clear);
+  endtask
+
+  // ==========================================================================
+  // Steps in the first cycles after the core reset
+  // ==========================================================================
+
+  // A core reset with the STEP_CTRL write presented in it, accepted in the
+  // first cycle the register port allows (delay < 0, a step of size zero)
+  // or after a STEP_NS write and delay more cycles. REF_PERIOD and PPS_WIDTH
+  // follow at once, while the step searches. A second step is requested as
+  // soon as BUSY reads clear, placed so that a tick rises 20 edges after it
+  // lands, and every pulse from 200 cycles after the release is checked.
+  task automatic tt_reset_case(input int index, input int delay);
+    string      name = $sformatf("reset case %0d, delay %0d", index, delay);
+    logic [1:0] resp;
+    real        t_release;
+    longint     first = (delay < 0) ? 0 : 999_985_000 + 37 * index;
+    longint     second;
+    longint     w1;
+    longint     w2;
+    longint     land2;
+    longint     tick;
+    int         errors;
+    snap_t      s;
+
+    #0.37;
+    rst_n = 1'b0;
+    fork
+      begin
+        #100.0;
+        @(negedge clk);
+        rst_n = 1'b1;
+        t_release = $realtime;
+        reset_release_ns = t_release;
+        u_tod_mon.expect_step(1'b0, 0, first);
+      end
+      begin
+        if (delay >= 0) begin
+          u_axil.write(R_STEP_NS, 32'(first), resp);
+          if (resp != 2'b00) begin
+            tb_error($sformatf("%s: STEP_NS write responded %0d", name, resp));
+          end
+          repeat (delay) @(negedge clk);
+        end
+        u_axil.write(R_STEP_CTRL, 32'h1, resp);
+        if (resp != 2'b00) begin
+          tb_error($sformatf("%s: ISSUE write responded %0d", name, resp));
+        end
+      end
+    join
+    if (delay < 0) begin
+      check_first_cycle("ISSUE write", u_axil.last_aw_ns - t_release);
+    end
+    w1 = tt_steps.size() != 0 ? tt_steps[0].at_edge : -1;
+    $display("%s: ISSUE took effect at edge %0d, %0d edges after the release", name, w1,
+             w1 - tt_release_edge);
+
+    // settings during the search of the first step
+    tt_set_period(10_000);
+    reg_write(R_PPS_WIDTH, 32'd1_000);
+    tt_busy_poll(name, w1);
+    tt_anchor(name);
+
+    // second step as soon as BUSY allows, landing 20 edges before a tick
+    @(negedge clk);
+    w2 = longint'(core_cycles) + 40;
+    land2 = w2 + TT_LAND_EDGES;
+    tick = tt_tod_at(land2 + 20) / 65536;
+    tick = (index % 2 == 0) ? (tick / 10_000 + 2) * 10_000 : (tick / 10_000 - 1) * 10_000;
+    second = tt_amount_for(land2 + 20, tick);
+    tt_load_step(second);
+    tt_issue_at(second, w2);
+    tt_busy_poll(name, w2);
+    tt_snapshot(name, s);
+
+    // three ticks after the second step
+    tt_wait_edge(land2 + 3 * 5750 + 1200);
+    errors = tt_pps_compare(name, tt_release_edge + 200, longint'(core_cycles) - 1);
+    errors += tt_landing_check(name);
+    tt_snapshot(name, s);
+    tt_mismatches += errors;
+    check_start = 1'b0;
+    anchor_tod();
+    tod_monitor_on = 1'b0;
+  endtask
+
+  task automatic test_step_after_reset();
+    int delays[$] = '{-1, 0, 1, 3, 8, 20};
+
+    servo_bring_up();
+    foreach (delays[i]) begin
+      tt_reset_case(i, delays[i]);
+    end
+    $display("steps after the core reset: %0d cases, %0d PPS or landing mismatches",
+             delays.size(), tt_mismatches);
+  endtask
+
+  // ==========================================================================
+  // Period changes
+  // ==========================================================================
+
+  // A REF_PERIOD write alone whose search lands d edges before (d > 0) or
+  // after the rise of a tick of one period alone, the new one or the old
+  task automatic tt_period_alone(input int d, input bit new_only, input longint p_new);
+    longint p_old = tt_period_reg;
+    longint s0;
+    longint r;
+    longint w;
+    longint tick;
+
+    @(negedge clk);
+    s0 = longint'(core_cycles) + 40;
+    r = s0 + 200;
+    if (new_only) begin
+      tt_setup_tick(s0, r, p_new, p_old, tick);
+    end else begin
+      tt_setup_tick(s0, r, p_old, p_new, tick);
+    end
+    w = r - d - TT_LAND_EDGES;
+    tt_write_at(R_REF_PERIOD, 32'(p_new), w);
+    tt_period_reg = p_new;
+    $display("period %0d to %0d ns, search landing %0d edges from the rise for tick %0d ns of the %s period",
+             p_old, p_new, -d, tick, new_only ? "new" : "old");
+    tt_wait_edge(r + 400);
+  endtask
+
+  // Two REF_PERIOD writes gap edges apart, with a tick of the first period
+  // alone rising 5 edges after the first search would land
+  task automatic tt_period_twice(input int gap, input longint p_first, input longint p_second);
+    longint p_old = tt_period_reg;
+    longint s0;
+    longint r;
+    longint w;
+    longint tick;
+
+    @(negedge clk);
+    s0 = longint'(core_cycles) + 40;
+    r = s0 + 200;
+    tt_setup_tick(s0, r, p_first, p_old, tick);
+    w = r - 5 - TT_LAND_EDGES;
+    tt_write_at(R_REF_PERIOD, 32'(p_first), w);
+    tt_write_at(R_REF_PERIOD, 32'(p_second), w + gap);
+    tt_period_reg = p_second;
+    $display("period %0d to %0d and, %0d edges later, to %0d ns", p_old, p_first, gap, p_second);
+    tt_wait_edge(r + 400);
+  endtask
+
+  // A REF_PERIOD write at edge s + d of a step requested at edge s. A setup
+  // step puts a tick of the new period alone on edge s + 40 of the old
+  // epoch, and the step puts one of the old period alone on edge s + 77,
+  // between the step's landing and the latest landing of the new period.
+  task automatic tt_period_step(input int d, input longint p_new);
+    longint p_old = tt_period_reg;
+    longint s0;
+    longint s;
+    longint y;
+    longint x;
+    longint amount;
+
+    @(negedge clk);
+    s0 = longint'(core_cycles) + 40;
+    s = s0 + 140;
+    tt_setup_tick(s0, s + 40, p_new, p_old, y);
+    x = tt_tick_near(y, p_old, p_new);
+    amount = tt_amount_for(s + 77, x);
+    tt_load_step(amount);
+    if (d < 0) begin
+      tt_write_at(R_REF_PERIOD, 32'(p_new), s + d);
+      tt_issue_at(amount, s);
+    end else begin
+      tt_issue_at(amount, s);
+      tt_write_at(R_REF_PERIOD, 32'(p_new), s + d);
+    end
+    tt_period_reg = p_new;
+    $display("period %0d to %0d ns written %0d edges from a step of %0d ns, ticks %0d and %0d ns",
+             p_old, p_new, d, amount, y, x);
+    tt_wait_edge(s + 500);
+  endtask
+
+  task automatic test_pps_period_change();
+    int     alone[$] = '{1, 0, -1};
+    int     gaps[$] = '{8, 33, 34, 50};
+    int     near_step[$] = '{-40, -34, -33, -20, -8, 8, 20, 35, 36, 40};
+    longint first;
+    int     errors;
+
+    servo_bring_up();
+    tt_anchor("period change");
+    reg_write(R_PPS_WIDTH, 32'd200);
+    tt_set_period(20_000);
+    #60_000.0;
+    first = longint'(core_cycles);
+
+    // no step near
+    foreach (alone[i]) begin
+      tt_period_alone(alone[i], 1'b1, tt_period_reg == 20_000 ? 50_000 : 20_000);
+      tt_period_alone(alone[i], 1'b0, tt_period_reg == 20_000 ? 50_000 : 20_000);
+    end
+    foreach (gaps[i]) begin
+      tt_period_twice(gaps[i], tt_period_reg == 20_000 ? 50_000 : 20_000, 10_000);
+      tt_set_period(20_000);
+      #25_000.0;
+    end
+
+    // near a step
+    foreach (near_step[i]) begin
+      tt_period_step(near_step[i], tt_period_reg == 20_000 ? 50_000 : 20_000);
+    end
+    #60_000.0;
+    errors = tt_pps_compare("period change", first, longint'(core_cycles) - 1);
+    errors += tt_landing_check("period change");
+    tt_mismatches += errors;
+    check_start = 1'b0;
+    anchor_tod();
+    tod_monitor_on = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Width and delay step changes
+  // ==========================================================================
+
+  // PPS_WIDTH and DELAY_STEP written d edges from the rise of the next
+  // pulse. A write at the rise less 14 or earlier applies to it.
+  task automatic test_pps_width_change();
+    int     offsets[$] = '{-16, -15, -14, -13, -12, -1, 0, 3};
+    int     widths[$] = '{300, 4_000, 20, 2_500, 8_000, 600, 1_500, 3_000};
+    int     steps[$] = '{1_000, 300, 2_000, 655};
+    longint first;
+    int     errors;
+
+    servo_bring_up();
+    tt_anchor("width change");
+    reg_write(R_PPS_WIDTH, 32'd1_000);
+    tt_set_period(10_000);
+
+    // Without a step the ticks stay within a fraction of a picosecond of
+    // a core edge, so the time of day is moved off the edge grid first.
+    tt_load_step(777);
+    tt_issue_at(777, longint'(core_cycles) + 10);
+    #30_000.0;
+    first = longint'(core_cycles);
+
+    foreach (offsets[i]) begin
+      longint r;
+
+      @(negedge clk);
+      r = mtsu_pps_model_peek_rise(longint'(core_cycles) + 40, 20_000);
+      tt_write_at(R_PPS_WIDTH, 32'(widths[i]), r + offsets[i]);
+      $display("PPS_WIDTH %0d ns written %0d edges from a rise", widths[i], offsets[i]);
+      tt_wait_edge(r + 20);
+    end
+    reg_write(R_PPS_WIDTH, 32'd1_000);
+    foreach (steps[i]) begin
+      longint r;
+
+      @(negedge clk);
+      r = mtsu_pps_model_peek_rise(longint'(core_cycles) + 40, 20_000);
+      tt_write_at(R_DELAY_STEP, 32'(steps[i]), r - 15 + i);
+      $display("DELAY_STEP %0d written %0d edges from a rise", steps[i], i - 15);
+      tt_wait_edge(r + 20);
+    end
+    #120_000.0;
+    errors = tt_pps_compare("width change", first, longint'(core_cycles) - 1);
+    tt_mismatches += errors;
+    reg_write(R_DELAY_STEP, 32'h28F);
+  endtask
+
+  // ==========================================================================
+  // Software steps against samples in flight
+  // ==========================================================================
+
+  // Servo on one source with zero gains, so the rate stays nominal and the
+  // time of day follows the model exactly. SERVO_STEP_COUNT is n.
+  task automatic tt_servo_setup(input int src, input int n, input real kp, input real ki,
+                                input real interval_ns);
+    servo_bring_up();
+    tt_anchor("servo");
+    if (src == 0) begin
+      reg_write(R_REF_PERIOD, 32'd10_000);
+      reg_write(R_PPS_WIDTH, 32'd1_000);
+      reg_write(R_SRV_PPS_WINDOW, 32'd4_000);
+      reg_write(R_SRV_REF_CTRL, 32'h000C0001);
+    end else begin
+      servo_mbx_setup();
+    end
+    servo_program(src, interval_ns, kp, ki, 2, 3, 1000, 0, 64'd3_000_000_000);
+    reg_write(R_SERVO_STEP_CNT_N, 32'(n));
+    if (n < 2) begin
+      reg_write(R_SERVO_SLOPE_GAIN, 32'h0);
+    end
+    servo_enable(src);
+  endtask
+
+  // time of day at instant t_ns in ns, from the model's edge before it
+  function automatic real tt_tod_ns(input real t_ns);
+    longint n = longint'($floor(t_ns / CORE_PERIOD_NS));
+
+    return real'(tt_tod_at(n)) / 65536.0 +
+           (t_ns - real'(n) * CORE_PERIOD_NS) * real'(RATE_NOMINAL) / SERVO_TWO_40 /
+           CORE_PERIOD_NS;
+  endfunction
+
+  function automatic longint tt_first_edge_after(input real t_ns);
+    return longint'($ceil(t_ns / CORE_PERIOD_NS));
+  endfunction
+
+  // Epoch and time of day after every step has landed: one epoch per
+  // accepted software step and per servo step, the time of the model
+  task automatic tt_servo_state(input string name, input int servo_before);
+    snap_t s;
+    int    expected;
+
+    tt_snapshot(name, s);
+    expected = (tt_steps.size() + servo_steps - servo_before) & 16'hFFFF;
+    if (s.epoch != expected) begin
+      tb_error($sformatf("%s: epoch %0d after %0d software and %0d servo steps", name, s.epoch,
+                         tt_steps.size(), servo_steps - servo_before));
+    end
+  endtask
+
+  task automatic tt_stale_check(input string name);
+    logic [31:0] data;
+
+    reg_read(R_SERVO_STALE_CNT, data);
+    $display("%s: SERVO_STALE_CNT %0d, model %0d, %0d steps cancelled", name, data,
+             mtsu_servo_model_stale_count(), servo_cancelled);
+    if (int'(data) != mtsu_servo_model_stale_count()) begin
+      tb_error($sformatf("%s: SERVO_STALE_CNT reads %0d, the model counts %0d", name, data,
+                         mtsu_servo_model_stale_count()));
+    end
+  endtask
+
+  // PPS pulses 10 us apart with the time of day 3,000 ns ahead, so each
+  // sample decides a step with SERVO_STEP_COUNT of 1. A software step of
+  // -3,000 ns is requested k edges from the sample's handshake, and one of
+  // +3,000 ns half a period later restores the offset. A sample before the
+  // request has its step cancelled, and one after it is stale or, once
+  // the pulse follows the landing, shows no offset.
+  task automatic tt_sweep_pps();
+    real    t_pulse;
+    real    ofs;
+    longint setup;
+    longint delta;
+    longint latency;
+    longint h;
+    int     k_list[$];
+    int     servo_before;
+
+    tt_servo_setup(0, 1, 0.0, 0.0, 10_000.0);
+    servo_before = servo_steps;
+
+    // grid of pulses, and the time of day put 3,000 ns ahead of it
+    t_pulse = $realtime + 20_000.0;
+    ofs = tt_tod_ns(t_pulse);
+    ofs = ofs - 10_000.0 * $floor(ofs / 10_000.0 + 0.5);
+    setup = longint'($floor(3_000.0 - ofs + 0.5));
+    tt_load_step(setup);
+    tt_issue_at(setup, longint'(core_cycles) + 10);
+
+    // the first sample steps, which gives the handshake and step latencies
+    u_pps.pulse(t_pulse, 500.0);
+    #(t_pulse - $realtime + 2_000.0);
+    delta = servo_pps_handshake - tt_first_edge_after(t_pulse);
+    latency = servo_ack_edge - servo_pps_handshake;
+    $display("PPS sample handshake %0d edges after the pulse, servo step issued %0d edges after it",
+             delta, latency);
+    if (servo_steps - servo_before != 1) begin
+      tb_error("the first sample over the threshold gave no servo step");
+      latency = 8;
+    end
+    servo_before = servo_steps;
+
+    // sweep of k, the request edge less the handshake edge
+    for (int k = -(int'(delta) + 64); k <= -(int'(delta) + 55); k++) begin
+      k_list.push_back(k);
+    end
+    k_list.push_back(-int'(delta) - 20);
+    k_list.push_back(-int'(delta) - 1);
+    for (int k = -61; k <= -57; k++) begin
+      k_list.push_back(k);
+    end
+    k_list.push_back(-30);
+    for (int k = -3; k < int'(latency); k++) begin
+      k_list.push_back(k);
+    end
+    foreach (k_list[i]) begin
+      longint w;
+
+      t_pulse += 10_000.0;
+      u_pps.pulse(t_pulse, 500.0);
+
+      // offset restored half a period before the pulse
+      @(negedge clk);
+      tt_load_step(3_000);
+      tt_issue_at(3_000, tt_first_edge_after(t_pulse - 5_000.0));
+      h = tt_first_edge_after(t_pulse) + delta;
+      w = h + k_list[i];
+      tt_load_step(-3_000);
+      tt_issue_at(-3_000, w);
+      tt_wait_edge(w + 200);
+      $display("software step %0d edges from the PPS handshake at edge %0d, which came at edge %0d",
+               k_list[i], h, servo_pps_handshake);
+      if (servo_pps_handshake != h) begin
+        tb_error($sformatf("PPS sample handshake at edge %0d, %0d expected", servo_pps_handshake,
+                           h));
+      end
+      if (servo_steps != servo_before) begin
+        tb_error($sformatf("a servo step followed the software step %0d edges from the handshake",
+                           k_list[i]));
+        servo_before = servo_steps;
+      end
+      tt_servo_state($sformatf("PPS sweep %0d", k_list[i]), 0);
+    end
+    tt_stale_check("PPS sweep");
+  endtask
+
+  // Mailbox commits of +3,000 ns, each with a software step k edges from
+  // the sample's handshake. The register port takes one write at a time,
+  // so requests within 4 edges of the MBX_SEQ write are left out.
+  task automatic tt_sweep_mailbox();
+    longint m;
+    longint h;
+    longint delta;
+    longint latency;
+    int     k_list[$];
+    int     servo_before;
+    int     sign = -1;
+
+    tt_servo_setup(1, 1, 0.0, 0.0, 10_000.0);
+    reg_write(R_SRV_MBX_OFS_LO, 32'(3_000 * 65536));
+    reg_write(R_SRV_MBX_OFS_HI, 32'h0);
+    servo_before = servo_steps;
+
+    // the first commit steps, which gives the latencies
+    @(negedge clk);
+    m = longint'(core_cycles) + 3;
+    servo_mbx_seq++;
+    tt_write_at(R_SRV_MBX_SEQ, 32'(servo_mbx_seq), m);
+    #3_000.0;
+    delta = servo_mbx_handshake - m;
+    latency = servo_ack_edge - servo_mbx_handshake;
+    $display("mailbox sample handshake %0d edges after MBX_SEQ took effect, servo step issued %0d edges after it",
+             delta, latency);
+    if (servo_steps - servo_before != 1) begin
+      tb_error("the first mailbox sample over the threshold gave no servo step");
+      latency = 8;
+    end
+    servo_before = servo_steps;
+
+    for (int k = -(int'(delta) + 58); k < int'(latency); k++) begin
+      if (k + delta > -4 && k + delta < 4) begin
+        continue;
+      end
+      if (k < -(int'(delta) + 50) || k > -12 || k % 7 == 0) begin
+        k_list.push_back(k);
+      end
+    end
+    foreach (k_list[i]) begin
+      longint w;
+
+      @(negedge clk);
+      tt_load_step(sign * 3_000);
+      m = longint'(core_cycles) + 100;
+      h = m + delta;
+      w = h + k_list[i];
+      servo_mbx_seq++;
+      if (w < m) begin
+        tt_issue_at(sign * 3_000, w);
+        tt_write_at(R_SRV_MBX_SEQ, 32'(servo_mbx_seq), m);
+      end else begin
+        tt_write_at(R_SRV_MBX_SEQ, 32'(servo_mbx_seq), m);
+        tt_issue_at(sign * 3_000, w);
+      end
+      tt_wait_edge(w + 200);
+      $display("software step %0d edges from the mailbox handshake at edge %0d, which came at edge %0d",
+               k_list[i], h, servo_mbx_handshake);
+      if (servo_mbx_handshake != h) begin
+        tb_error($sformatf("mailbox sample handshake at edge %0d, %0d expected",
+                           servo_mbx_handshake, h));
+      end
+      if (servo_steps != servo_before) begin
+        tb_error($sformatf("a servo step followed the software step %0d edges from the handshake",
+                           k_list[i]));
+        servo_before = servo_steps;
+      end
+      tt_servo_state($sformatf("mailbox sweep %0d", k_list[i]), 0);
+      sign = -sign;
+    end
+    tt_stale_check("mailbox sweep");
+  endtask
+
+  task automatic test_servo_step_sweep();
+    string source = "pps";
+
+    void'($value$plusargs("SRC=%s", source));
+    if (source == "pps") begin
+      tt_sweep_pps();
+    end else begin
+      tt_sweep_mailbox();
+    end
+    servo_expect_count(R_SERVO_STEP_CNT, 1, "SERVO_STEP_CNT");
+    servo_finish();
+  endtask
+
+  // A locked loop whose reference moves by 20 us, followed by a software
+  // step of the same amount, both signs, with SERVO_STEP_COUNT from the N
+  // plusarg. On the PPS source the step is requested either 20 edges
+  // before the handshake of the first sample of the new phase, which is
+  // then in flight, or one edge after the handshake of the N-th such
+  // sample, whose step or run the software step cancels. On the mailbox
+  // source the commit of a sample measured before the landing is in
+  // flight. No servo step may follow.
+  task automatic test_servo_stale();
+    int     n = 1;
+    real    interval_ns = 100_000.0;
+    longint period_edges;
+    int     steps_before;
+    int     sign = 1;
+
+    void'($value$plusargs("N=%d", n));
+    period_edges = longint'(interval_ns / CORE_PERIOD_NS + 0.5);
+    servo_bring_up();
+    servo_pps_setup(interval_ns);
+    reg_write(R_SRV_PPS_WINDOW, 32'd30_000);
+    servo_program(0, interval_ns, 0.5, 0.1, 2, 3, 1000, 0, 64'd3_000_000_000);
+    reg_write(R_SERVO_STEP_CNT_N, 32'(n));
+    if (n < 2) begin
+      reg_write(R_SERVO_SLOPE_GAIN, 32'h0);
+    end
+    servo_ref_start(30.0, 2.0, 0.0);
+    servo_enable(0);
+    servo_wait_updates(4, 6.0 * interval_ns);
+    steps_before = servo_steps;
+
+    for (int i = 0; i < 4; i++) begin
+      longint amount = sign * 20_000;
+      longint h;
+      longint w;
+      bit     in_flight = (i % 2 == 0);
+
+      // just after a handshake, the reference moves
+      h = servo_pps_handshake;
+      while (servo_pps_handshake == h) begin
+        @(negedge clk);
+      end
+      h = servo_pps_handshake;
+      mtsu_servo_model_ref_shift($realtime, -real'(amount));
+      tt_load_step(-amount);
+      if (in_flight) begin
+        w = h + period_edges - 20;
+      end else begin
+        w = h + longint'(n) * period_edges + 1;
+      end
+      tt_issue_at(-amount, w);
+      $display("reference moved by %0d ns, software step requested %s", -amount,
+               in_flight ? "20 edges before the next handshake" :
+               "one edge after the handshake of the N-th sample of the new phase");
+      tt_wait_edge(w + 100);
+      if (!in_flight && servo_pps_handshake != w - 1) begin
+        tb_error($sformatf("PPS handshake at edge %0d, %0d expected", servo_pps_handshake,
+                           w - 1));
+      end
+      servo_wait_updates(2, 3.0 * interval_ns);
+      sign = -sign;
+    end
+    if (servo_steps != steps_before) begin
+      tb_error($sformatf("%0d servo steps after software steps on the PPS source",
+                         servo_steps - steps_before));
+    end
+    tt_stale_check("PPS source");
+
+    // mailbox
+    servo_ref_pps = 1'b0;
+    servo_mbx_setup();
+    reg_write(R_SERVO_CTRL, 32'h3);
+    for (int i = 0; i < 6; i++) begin
+      servo_mbx_sample(0.0);
+      #(interval_ns / 5.0);
+    end
+    steps_before = servo_steps;
+    for (int i = 0; i < 4; i++) begin
+      longint amount = sign * 20_000;
+
+      mtsu_servo_model_ref_shift($realtime, -real'(amount));
+      tt_load_step(-amount);
+      @(negedge clk);
+      tt_issue_at(-amount, longint'(core_cycles) + 4);
+      servo_mbx_sample(0.0);
+      $display("mailbox commit %0d edges after a software step of %0d ns was requested",
+               tt_edge_of($realtime) - tt_steps[$].at_edge, -amount);
+      for (int j = 0; j < 4; j++) begin
+        #(interval_ns / 5.0);
+        servo_mbx_sample(0.0);
+      end
+      #(interval_ns / 5.0);
+      sign = -sign;
+    end
+    if (servo_steps != steps_before) begin
+      tb_error($sformatf("%0d servo steps after software steps on the mailbox source",
+                         servo_steps - steps_before));
+    end
+    tt_stale_check("mailbox source");
+    servo_finish();
+  endtask
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  task automatic run_time_test(input string name, output bit found);
+    found = 1'b1;
+    tt_mismatches = 0;
+    tt_period_reg = 1_000_000_000;
+    case (name)
+      "step_after_reset":  test_step_after_reset();
+      "pps_period_change": test_pps_period_change();
+      "pps_width_change":  test_pps_width_change();
+      "servo_step_sweep":  test_servo_step_sweep();
+      "servo_stale":       test_servo_stale();
+      default:             found = 1'b0;
+    endcase
+  endtask
