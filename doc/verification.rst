@@ -336,12 +336,31 @@ pps_default_period      Step to 3 us before a tick with the 1 s period          
 pps_step                100 us period, 200 ns width. Software steps forward and back,    Every pulse from each setup step
                         with and without a carry into the seconds and by whole           on: rise, code within one step
                         seconds, land 1, 50, 150 and 250 edges before a tick of the      and fall on the edges the model
-                        new time. A step forward over a tick, a step back over one and   gives, no missing or extra pulse
-                        steps during a pulse (forward, back with the tick reached while
-                        high, back with the tick after the pulse), and a new period and
-                        width written before a step. Zero-size steps first measure the
-                        edge on which a step lands, 59 edges after the STEP_CTRL write
-                        takes effect, and a step placed on another edge is tried again
+                        new time. A step forward over a tick, a step back over one and   gives, no missing or extra pulse.
+                        steps during a pulse (forward, back with the tick reached while  Whole run against the cycle
+                        high, back with the tick after the pulse), and a new period and  model: every rise, code and fall
+                        width written before a step. Zero-size steps first measure the   exact, every step landed 59 edges
+                        edge on which a step lands, 59 edges after the STEP_CTRL write   after its request
+                        takes effect, and a step placed on another edge is tried again.
+                        At the end the whole run is compared with the cycle model
+step_after_reset        Six core resets, each with the STEP_CTRL write presented in      Landing 59 edges after each
+                        reset: ISSUE alone, accepted in the first cycle (a zero-size     request, BUSY set from the
+                        step), or after a STEP_NS write and 0 to 20 more cycles.         request to the landing, snapshot
+                        REF_PERIOD and PPS_WIDTH are written while the step searches.    after BUSY clears equal to the
+                        A second step, requested once BUSY reads clear, lands 20 edges   model bit for bit, every pulse
+                        before a tick of the new time                                    from 200 cycles after the release
+                                                                                         equal to the cycle model
+pps_period_change       REF_PERIOD changes between 20, 50 and 10 us with setup steps     Every rise, code and fall equal
+                        placing a tick of one period alone on a chosen edge: a write     to the cycle model (search
+                        whose search lands 1 edge before, on and 1 edge after the rise,  landing, replacement and
+                        two writes 8, 33, 34 and 50 edges apart, and a write at -40 to   deferral of interface
+                        +40 edges of a step, with ticks of each period alone between     specification, section 7.4.3),
+                        the step's landing and the latest landing of the new period      steps landed 59 edges after
+                                                                                         their request
+pps_width_change        10 us period. PPS_WIDTH written 16 to 12 edges before a rise,    Each pulse has exactly the old or
+                        1 edge before, on it and 3 edges after it, and DELAY_STEP        the new width and code, as the
+                        written 15 to 12 edges before a rise                             cycle model gives from the value
+                                                                                         after the edge 14 before the rise
 ======================= ================================================================ ==================================
 
 4.1 Reference capture tests
@@ -459,6 +478,18 @@ servo_grid             PPS at a 20 us period with SERVO_INTERVAL of k periods, k
                        up to 0.05 intervals early or late, between boundaries, 0.2      spacing a whole number of
                        intervals early and after a gap, at 20 us and 100 us             intervals within 0.001
                        (+GRID=mailbox)
+servo_step_sweep       SERVO_STEP_COUNT 1, zero gains, samples 3,000 ns off. A          One epoch and the commanded
+                       software step requested at each edge from 64 before to one       offset per software step, time
+                       short of the servo's step latency after a sample's handshake     of day equal to the model bit for
+                       (PPS, +SRC=pps), and over the same range for mailbox commits,    bit, no servo step,
+                       leaving out requests within 4 edges of the MBX_SEQ write         SERVO_STALE_CNT equal to the
+                       (+SRC=mailbox)                                                   model's count
+servo_stale            Locked PPS loop (100 us), the reference moves by 20 us of either No servo step, every update
+                       sign and a software step of the same amount follows, requested   within the bound of section 8.8,
+                       20 edges before the next handshake or one edge after the         SERVO_STALE_CNT equal to the
+                       handshake of the N-th sample of the new phase. Then the mailbox  model's count
+                       with a commit measured before the landing and committed after
+                       the request. SERVO_STEP_COUNT of 1 (+N=1) and 2 (+N=2)
 ====================== ================================================================ ==================================
 
 4.3 Directed unit cases

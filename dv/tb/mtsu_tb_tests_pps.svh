@@ -436,6 +436,7 @@
     int    first;
 
     servo_bring_up();
+    tt_anchor("whole run");
     pps_period_ns = 100_000.0;
     pps_width_ns = 200.0;
     pps_delay_step = 655;
@@ -485,6 +486,10 @@
     pps_config_then_step(base);
     $display("PPS output checked across %0d steps, %0d pulses seen", u_tod_mon.steps_seen,
              pps_seen.size());
+
+    // every pulse of the run, widths included, against the cycle model
+    void'(tt_pps_compare("whole run", tt_release_edge + 200, longint'(core_cycles) - 1));
+    void'(tt_landing_check("whole run"));
   endtask
 
   // ==========================================================================

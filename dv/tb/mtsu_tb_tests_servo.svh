@@ -331,6 +331,8 @@
         servo_step_allowed = 1'b0;
         mtsu_servo_model_step_issued();
         servo_step_edge = longint'(core_cycles);
+        mtsu_pps_model_step(longint'(core_cycles), int'(`MTSU_SERVO.step.neg),
+                            longint'(`MTSU_SERVO.step.sec), longint'(`MTSU_SERVO.step.ns));
         mtsu_model_tod_step(int'(`MTSU_TOD_BUS.epoch), int'(`MTSU_SERVO.step.neg),
                             longint'(`MTSU_SERVO.step.sec), int'(`MTSU_SERVO.step.ns));
         u_tod_mon.expect_step(`MTSU_SERVO.step.neg, longint'(`MTSU_SERVO.step.sec),

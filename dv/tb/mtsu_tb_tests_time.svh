@@ -391,6 +391,12 @@
                                 input real interval_ns);
     servo_bring_up();
     tt_anchor("servo");
+
+    // the time of day is moved well away from zero, so steps back stay positive
+    tt_load_step(1_000_000);
+    @(negedge clk);
+    tt_issue_at(1_000_000, longint'(core_cycles) + 4);
+    #200.0;
     if (src == 0) begin
       reg_write(R_REF_PERIOD, 32'd10_000);
       reg_write(R_PPS_WIDTH, 32'd1_000);
@@ -513,7 +519,7 @@
       w = h + k_list[i];
       tt_load_step(-3_000);
       tt_issue_at(-3_000, w);
-      tt_wait_edge(w + 200);
+      tt_wait_edge((w > h ? w : h) + 200);
       $display("software step %0d edges from the PPS handshake at edge %0d, which came at edge %0d",
                k_list[i], h, servo_pps_handshake);
       if (servo_pps_handshake != h) begin
@@ -587,7 +593,7 @@
         tt_write_at(R_SRV_MBX_SEQ, 32'(servo_mbx_seq), m);
         tt_issue_at(sign * 3_000, w);
       end
-      tt_wait_edge(w + 200);
+      tt_wait_edge((w > h ? w : h) + 200);
       $display("software step %0d edges from the mailbox handshake at edge %0d, which came at edge %0d",
                k_list[i], h, servo_mbx_handshake);
       if (servo_mbx_handshake != h) begin
