@@ -369,6 +369,9 @@
   // from a call at the falling edge after edge e to effect at edge e + 3.
   task automatic tt_write_at(input logic [15:0] addr, input logic [31:0] data,
                              input longint target);
+    if (longint'(core_cycles) != target - 3) begin
+      @(negedge clk);
+    end
     while (longint'(core_cycles) < target - 3) begin
       @(negedge clk);
     end
@@ -391,6 +394,10 @@
   task automatic tt_issue_at(input longint amount, input longint target);
     longint magnitude = amount < 0 ? -amount : amount;
 
+    @(negedge clk);
+    while (longint'(core_cycles) < target - 3) begin
+      @(negedge clk);
+    end
     u_tod_mon.expect_step(amount < 0, magnitude / 1_000_000_000, magnitude % 1_000_000_000);
     tt_write_at(R_STEP_CTRL, {30'h0, amount < 0, 1'b1}, target);
     if (tt_steps.size() == 0 || tt_steps[$].at_edge != target) begin
