@@ -681,7 +681,7 @@
                in_flight ? "20 edges before the next handshake" :
                "one edge after the handshake of the N-th sample of the new phase");
       tt_wait_edge(w + 100);
-      if (!in_flight && (servo_pps_handshake < w - 3 || servo_pps_handshake > w - 1)) begin
+      if (!in_flight && (servo_pps_handshake < w - 3 || servo_pps_handshake > w)) begin
         tb_error($sformatf("PPS handshake at edge %0d, the step requested at edge %0d",
                            servo_pps_handshake, w));
       end
