@@ -403,8 +403,10 @@
         continue;
       end
       t_tick = mtsu_servo_model_ref_tick(servo_ref_next, servo_ref_period);
+      // The wait is capped, because a test may move the reference earlier
+      // while the next tick is awaited.
       if (t_tick - $realtime > 4000.0) begin
-        #(t_tick - $realtime - 3000.0);
+        #((t_tick - $realtime - 3000.0 < 2000.0) ? t_tick - $realtime - 3000.0 : 2000.0);
         continue;
       end
       if (t_tick > $realtime + 10.0 && !servo_ref_dropped(servo_ref_next)) begin
