@@ -354,9 +354,9 @@ pps_period_change       REF_PERIOD changes between 20, 50 and 10 us with setup s
                         placing a tick of one period alone on a chosen edge: a write     to the cycle model (search
                         whose search lands 1 edge before, on and 1 edge after the rise,  landing, replacement and
                         two writes 8, 33, 34 and 50 edges apart, and a write at -40 to   deferral of interface
-                        +40 edges of a step, with ticks of each period alone between     specification, section 7.4.3),
-                        the step's landing and the latest landing of the new period      steps landed 59 edges after
-                                                                                         their request
+                        +40 and 58 to 60 edges of a step, with ticks of each period      specification, section 7.4.3),
+                        alone between the step's landing and the latest landing of the   steps landed 59 edges after
+                        new period                                                       their request
 pps_width_change        10 us period. PPS_WIDTH written 16 to 12 edges before a rise,    Each pulse has exactly the old or
                         1 edge before, on it and 3 edges after it, and DELAY_STEP        the new width and code, as the
                         written 15 to 12 edges before a rise                             cycle model gives from the value

@@ -296,7 +296,7 @@
   task automatic test_pps_period_change();
     int     alone[$] = '{1, 0, -1};
     int     gaps[$] = '{8, 33, 34, 50};
-    int     near_step[$] = '{-40, -34, -33, -20, -8, 8, 20, 35, 36, 40};
+    int     near_step[$] = '{-40, -34, -33, -20, -8, 8, 20, 35, 36, 40, 58, 59, 60};
     longint first;
     int     errors;
 
