@@ -479,11 +479,12 @@ servo_grid             PPS at a 20 us period with SERVO_INTERVAL of k periods, k
                        intervals early and after a gap, at 20 us and 100 us             intervals within 0.001
                        (+GRID=mailbox)
 servo_step_sweep       SERVO_STEP_COUNT 1, zero gains, samples 3,000 ns off. A          One epoch and the commanded
-                       software step requested at each edge from 64 before to one       offset per software step, time
-                       short of the servo's step latency after a sample's handshake     of day equal to the model bit for
-                       (PPS, +SRC=pps), and over the same range for mailbox commits,    bit, no servo step,
-                       leaving out requests within 4 edges of the MBX_SEQ write         SERVO_STALE_CNT equal to the
-                       (+SRC=mailbox)                                                   model's count
+                       software step requested from 64 edges before a PPS pulse to one  offset per software step, time
+                       edge short of the servo's step latency after the sample's        of day equal to the model bit for
+                       handshake, densely around the landing and the handshake          bit, no servo step,
+                       (+SRC=pps), and from 58 edges before a mailbox handshake to the  SERVO_STALE_CNT equal to the
+                       latency, leaving out requests within 4 edges of the MBX_SEQ      model's count
+                       write (+SRC=mailbox)
 servo_stale            Locked PPS loop (100 us), the reference moves by 20 us of either No servo step, every update
                        sign and a software step of the same amount follows, requested   within the bound of section 8.8,
                        20 edges before the next handshake or one edge after the         SERVO_STALE_CNT equal to the
