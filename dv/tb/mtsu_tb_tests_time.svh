@@ -379,6 +379,9 @@
     errors = tt_pps_compare("width change", first, longint'(core_cycles) - 1);
     tt_mismatches += errors;
     reg_write(R_DELAY_STEP, 32'h28F);
+    check_start = 1'b0;
+    anchor_tod();
+    tod_monitor_on = 1'b0;
   endtask
 
   // ==========================================================================
