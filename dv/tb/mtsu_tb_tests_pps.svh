@@ -78,100 +78,113 @@
     return miss < PPS_EDGE_SLACK && miss > -PPS_EDGE_SLACK;
   endfunction
 
-  // Pulses of the ticks that the time of day of epoch reaches by its rate on
-  // the edges from first_ns to last_ns, by section 7.4, appended in order.
-  // A tick reached while the previous pulse is still high gives none.
-  function automatic void pps_expect_segment(input real first_ns, input real last_ns,
-                                             input int epoch);
-    real rate = mtsu_model_rate_ns();
-    real rest0 = mtsu_model_pps_rest(first_ns, epoch, int'(pps_period_ns), 0);
+  // The pulse lists are built in class methods, so that Verilator compiles
+  // them once instead of copying them into every caller.
+  class pps_expectation;
+    // Pulses of the ticks that the time of day of epoch reaches by its rate on
+    // the edges from first_ns to last_ns, by section 7.4, appended in order.
+    // A tick reached while the previous pulse is still high gives none.
+    static function void pps_expect_segment(input real first_ns, input real last_ns,
+                                               input int epoch);
+      real rate = mtsu_model_rate_ns();
+      real rest0 = mtsu_model_pps_rest(first_ns, epoch, int'(pps_period_ns), 0);
 
-    for (int k = 0; k < 64; k++) begin
-      real        tick_rest = rest0 + real'(k) * pps_period_ns;
-      int         rise_edge = int'($ceil(tick_rest / rate)) - 1;
-      real        rest;
-      int         fall_edge;
-      real        code;
-      pps_pulse_t p;
+      for (int k = 0; k < 64; k++) begin
+        real        tick_rest = rest0 + real'(k) * pps_period_ns;
+        int         rise_edge = int'($ceil(tick_rest / rate)) - 1;
+        real        rest;
+        int         fall_edge;
+        real        code;
+        pps_pulse_t p;
 
-      p.rise_ns = first_ns + real'(rise_edge) * CORE_PERIOD_NS;
-      if (p.rise_ns > last_ns + 0.1) begin
-        break;
-      end
-      rest = tick_rest - real'(rise_edge) * rate;
-      fall_edge = int'($ceil((rest + pps_width_ns) / rate)) - 1;
-      p.fall_ns = p.rise_ns + real'(fall_edge) * CORE_PERIOD_NS;
-      code = $floor(rest * 65536.0 / real'(pps_delay_step));
-      p.code = code > 255.0 ? 255 : int'(code);
-      p.loose = pps_near_whole(tick_rest / rate) || pps_near_whole((rest + pps_width_ns) / rate);
-      p.width_open = 1'b0;
-      if (pps_expected.size() != 0 &&
-          p.rise_ns < pps_expected[pps_expected.size()-1].fall_ns - 0.1) begin
-        continue;
-      end
-
-      // a pulse ending on the edge of the next rise runs on into it
-      if (pps_expected.size() != 0 &&
-          p.rise_ns < pps_expected[pps_expected.size()-1].fall_ns + 0.1) begin
-        pps_expected[pps_expected.size()-1].fall_ns = p.fall_ns;
-        continue;
-      end
-      pps_expected.push_back(p);
-    end
-  endfunction
-
-  // Observed pulses rising from first_ns to last_ns against the expected
-  // list. Each expected pulse takes the observed one that rose on its edge,
-  // and the rest are reported as missing or extra.
-  function automatic void pps_compare(input string name, input real first_ns, input real last_ns);
-    pps_pulse_t seen[$];
-    bit         taken[$];
-
-    foreach (pps_seen[i]) begin
-      if (pps_seen[i].rise_ns > first_ns - 0.1 && pps_seen[i].rise_ns < last_ns + 0.1) begin
-        seen.push_back(pps_seen[i]);
-        taken.push_back(1'b0);
-      end
-    end
-    foreach (pps_expected[i]) begin
-      real slack = pps_expected[i].loose ? CORE_PERIOD_NS + 0.1 : 0.1;
-      int  match = -1;
-
-      foreach (seen[j]) begin
-        if (!taken[j] && seen[j].rise_ns - pps_expected[i].rise_ns < slack &&
-            pps_expected[i].rise_ns - seen[j].rise_ns < slack) begin
-          match = j;
+        p.rise_ns = first_ns + real'(rise_edge) * CORE_PERIOD_NS;
+        if (p.rise_ns > last_ns + 0.1) begin
           break;
         end
+        rest = tick_rest - real'(rise_edge) * rate;
+        fall_edge = int'($ceil((rest + pps_width_ns) / rate)) - 1;
+        p.fall_ns = p.rise_ns + real'(fall_edge) * CORE_PERIOD_NS;
+        code = $floor(rest * 65536.0 / real'(pps_delay_step));
+        p.code = code > 255.0 ? 255 : int'(code);
+        p.loose = pps_near_whole(tick_rest / rate) || pps_near_whole((rest + pps_width_ns) / rate);
+        p.width_open = 1'b0;
+        if (pps_expected.size() != 0 &&
+            p.rise_ns < pps_expected[pps_expected.size()-1].fall_ns - 0.1) begin
+          continue;
+        end
+
+        // a pulse ending on the edge of the next rise runs on into it
+        if (pps_expected.size() != 0 &&
+            p.rise_ns < pps_expected[pps_expected.size()-1].fall_ns + 0.1) begin
+          pps_expected[pps_expected.size()-1].fall_ns = p.fall_ns;
+          continue;
+        end
+        pps_expected.push_back(p);
       end
-      if (match < 0) begin
-        tb_error($sformatf("%s: no pulse for the tick expected %.0f cycles after the window opened",
-                           name, (pps_expected[i].rise_ns - first_ns) / CORE_PERIOD_NS));
-        continue;
+    endfunction
+
+    // Observed pulses rising from first_ns to last_ns against the expected
+    // list. Each expected pulse takes the observed one that rose on its edge,
+    // and the rest are reported as missing or extra.
+    static function void pps_compare(input string name, input real first_ns, input real last_ns);
+      pps_pulse_t seen[$];
+      bit         taken[$];
+
+      foreach (pps_seen[i]) begin
+        if (pps_seen[i].rise_ns > first_ns - 0.1 && pps_seen[i].rise_ns < last_ns + 0.1) begin
+          seen.push_back(pps_seen[i]);
+          taken.push_back(1'b0);
+        end
       end
-      taken[match] = 1'b1;
-      $display("%s: pulse %0d rose on its edge, code %0d (model %0d), fell %.0f cycles from the expected edge, high %.0f cycles",
-               name, i, seen[match].code, pps_expected[i].code,
-               (seen[match].fall_ns - pps_expected[i].fall_ns) / CORE_PERIOD_NS,
-               (seen[match].fall_ns - seen[match].rise_ns) / CORE_PERIOD_NS);
-      if (seen[match].code > pps_expected[i].code + 1 ||
-          seen[match].code < pps_expected[i].code - 1) begin
-        tb_error($sformatf("%s: pulse %0d code %0d, model %0d", name, i, seen[match].code,
-                           pps_expected[i].code));
+      foreach (pps_expected[i]) begin
+        real slack = pps_expected[i].loose ? CORE_PERIOD_NS + 0.1 : 0.1;
+        int  match = -1;
+
+        foreach (seen[j]) begin
+          if (!taken[j] && seen[j].rise_ns - pps_expected[i].rise_ns < slack &&
+              pps_expected[i].rise_ns - seen[j].rise_ns < slack) begin
+            match = j;
+            break;
+          end
+        end
+        if (match < 0) begin
+          tb_error($sformatf("%s: no pulse for the tick expected %.0f cycles after the window opened",
+                             name, (pps_expected[i].rise_ns - first_ns) / CORE_PERIOD_NS));
+          continue;
+        end
+        taken[match] = 1'b1;
+        $display("%s: pulse %0d rose on its edge, code %0d (model %0d), fell %.0f cycles from the expected edge, high %.0f cycles",
+                 name, i, seen[match].code, pps_expected[i].code,
+                 (seen[match].fall_ns - pps_expected[i].fall_ns) / CORE_PERIOD_NS,
+                 (seen[match].fall_ns - seen[match].rise_ns) / CORE_PERIOD_NS);
+        if (seen[match].code > pps_expected[i].code + 1 ||
+            seen[match].code < pps_expected[i].code - 1) begin
+          tb_error($sformatf("%s: pulse %0d code %0d, model %0d", name, i, seen[match].code,
+                             pps_expected[i].code));
+        end
+        if (!pps_expected[i].width_open && (seen[match].fall_ns < 0.0 ||
+            seen[match].fall_ns - pps_expected[i].fall_ns > slack ||
+            pps_expected[i].fall_ns - seen[match].fall_ns > slack)) begin
+          tb_error($sformatf("%s: pulse %0d fell %.1f cycles off the last edge before its tick plus the width",
+                             name, i, (seen[match].fall_ns - pps_expected[i].fall_ns) / CORE_PERIOD_NS));
+        end
       end
-      if (!pps_expected[i].width_open && (seen[match].fall_ns < 0.0 ||
-          seen[match].fall_ns - pps_expected[i].fall_ns > slack ||
-          pps_expected[i].fall_ns - seen[match].fall_ns > slack)) begin
-        tb_error($sformatf("%s: pulse %0d fell %.1f cycles off the last edge before its tick plus the width",
-                           name, i, (seen[match].fall_ns - pps_expected[i].fall_ns) / CORE_PERIOD_NS));
+      foreach (seen[j]) begin
+        if (!taken[j]) begin
+          tb_error($sformatf("%s: extra pulse %.0f cycles after the window opened, code %0d", name,
+                             (seen[j].rise_ns - first_ns) / CORE_PERIOD_NS, seen[j].code));
+        end
       end
-    end
-    foreach (seen[j]) begin
-      if (!taken[j]) begin
-        tb_error($sformatf("%s: extra pulse %.0f cycles after the window opened, code %0d", name,
-                           (seen[j].rise_ns - first_ns) / CORE_PERIOD_NS, seen[j].code));
-      end
-    end
+    endfunction
+  endclass
+
+  function automatic void pps_expect_segment(input real first_ns, input real last_ns,
+                                             input int epoch);
+    pps_expectation::pps_expect_segment(first_ns, last_ns, epoch);
+  endfunction
+
+  function automatic void pps_compare(input string name, input real first_ns, input real last_ns);
+    pps_expectation::pps_compare(name, first_ns, last_ns);
   endfunction
 
   // ==========================================================================
@@ -273,111 +286,124 @@
   // checked against the rule of section 7.4, from the edge on which the step
   // really landed. The case is tried again, up to three times, when the
   // write took effect on another edge than planned.
+  class pps_cases;
+    static task pps_case(input string name, input real old_ns, input real tick_ns,
+                            input int edges_before, input bit fixed, input longint amount);
+      for (int attempt = 0; attempt < 3; attempt++) begin
+        bit placed;
+
+        pps_case_once(name, old_ns, tick_ns, edges_before, fixed, amount, placed);
+        if (placed) begin
+          return;
+        end
+      end
+      tb_error($sformatf("%s: step not placed on its edge in three tries", name));
+    endtask
+
+    static task pps_case_once(input string name, input real old_ns, input real tick_ns,
+                                 input int edges_before, input bit fixed, input longint amount,
+                                 output bit placed);
+      snap_t  s;
+      real    rate = mtsu_model_rate_ns();
+      real    now_ns;
+      real    call_ns;
+      real    planned_call_ns;
+      real    land_ns;
+      real    setup_ns;
+      real    end_ns;
+      real    tod_land;
+      real    t_before;
+      longint delta;
+      longint setup;
+      int     lead;
+      int     epoch_old;
+      int     after_write;
+      bit     neg;
+      longint sec;
+      int     ns;
+
+      // setup step
+      check_tod(s);
+      setup = longint'($floor(old_ns - 4000.0 - pps_tod_ns(last_snap.t_ns) + 0.5));
+      t_before = $realtime;
+      tod_step(setup < 0, (setup < 0 ? -setup : setup) / 1_000_000_000,
+               int'((setup < 0 ? -setup : setup) % 1_000_000_000));
+      setup_ns = pps_epoch_edge_ns;
+      if (setup_ns < t_before) begin
+        tb_error($sformatf("%s: setup step not seen on the time-of-day bus", name));
+      end
+      epoch_old = last_snap.epoch;
+
+      // the call falls lead edges from now, so the step lands near old_ns
+      @(negedge clk);
+      now_ns = $realtime;
+      lead = int'($floor((old_ns - pps_tod_ns(now_ns + CORE_PERIOD_NS / 2.0)) / rate + 0.5)) -
+          pps_land_cycles;
+      if (lead < 300) begin
+        tb_error($sformatf("%s: only %0d cycles left to place the step", name, lead));
+        lead = 300;
+      end
+      planned_call_ns = now_ns + real'(lead) * CORE_PERIOD_NS;
+      land_ns = planned_call_ns + real'(pps_land_cycles) * CORE_PERIOD_NS - CORE_PERIOD_NS / 2.0;
+      tod_land = pps_tod_ns(land_ns);
+      if (fixed) begin
+        delta = amount;
+      end else begin
+        delta = longint'($floor(tick_ns - tod_land - (real'(edges_before) - 0.5) * rate + 0.5));
+      end
+      pps_load_step(delta, neg, sec, ns);
+      mtsu_model_tod_step(epoch_old, int'(neg), sec, ns);
+      u_tod_mon.expect_step(neg, sec, longint'(ns));
+      while ($realtime < planned_call_ns - 1.5 * CORE_PERIOD_NS) begin
+        @(negedge clk);
+      end
+      pps_issue(neg, call_ns);
+      if (call_ns - planned_call_ns > 0.1 || planned_call_ns - call_ns > 0.1) begin
+        tb_error($sformatf("%s: step call missed its edge by %.2f ns", name,
+                           call_ns - planned_call_ns));
+      end
+      $display("%s: step %s%0d s %0d ns at %.3f ns into the second, %.3f ns past a tick",
+               name, neg ? "-" : "+", sec, ns, tod_land - 1e9 * $floor(tod_land / 1e9),
+               tod_land - pps_period_ns * $floor(tod_land / pps_period_ns));
+
+      // pulses until the last expected one has fallen
+      end_ns = land_ns + real'(fixed ? 4000 : edges_before + 400) * CORE_PERIOD_NS +
+          pps_width_ns / rate * CORE_PERIOD_NS;
+      while ($realtime < end_ns) begin
+        @(negedge clk);
+      end
+
+      // latency from the write, then the pulses from where the step landed
+      after_write = int'($floor((pps_epoch_edge_ns - pps_write_edge_ns) / CORE_PERIOD_NS + 0.5));
+      if (after_write != 59) begin
+        tb_error($sformatf("%s: step published %0d edges after the STEP_CTRL write took effect, 59 specified",
+                           name, after_write));
+      end
+      placed = pps_epoch_edge_ns - land_ns < 0.1 && land_ns - pps_epoch_edge_ns < 0.1;
+      if (!placed) begin
+        $display("%s: step published %.0f edges from the planned edge, tried again", name,
+                 (pps_epoch_edge_ns - land_ns) / CORE_PERIOD_NS);
+        if (pps_epoch_edge_ns > call_ns) begin
+          land_ns = pps_epoch_edge_ns;
+        end
+      end
+      pps_expected.delete();
+      pps_expect_segment(setup_ns, land_ns - CORE_PERIOD_NS, epoch_old);
+      pps_expect_segment(land_ns, end_ns, (epoch_old + 1) & 16'hffff);
+      pps_compare(name, setup_ns, end_ns);
+      check_tod(s);
+    endtask
+  endclass
+
   task automatic pps_case(input string name, input real old_ns, input real tick_ns,
                           input int edges_before, input bit fixed, input longint amount);
-    for (int attempt = 0; attempt < 3; attempt++) begin
-      bit placed;
-
-      pps_case_once(name, old_ns, tick_ns, edges_before, fixed, amount, placed);
-      if (placed) begin
-        return;
-      end
-    end
-    tb_error($sformatf("%s: step not placed on its edge in three tries", name));
+    pps_cases::pps_case(name, old_ns, tick_ns, edges_before, fixed, amount);
   endtask
 
   task automatic pps_case_once(input string name, input real old_ns, input real tick_ns,
                                input int edges_before, input bit fixed, input longint amount,
                                output bit placed);
-    snap_t  s;
-    real    rate = mtsu_model_rate_ns();
-    real    now_ns;
-    real    call_ns;
-    real    planned_call_ns;
-    real    land_ns;
-    real    setup_ns;
-    real    end_ns;
-    real    tod_land;
-    real    t_before;
-    longint delta;
-    longint setup;
-    int     lead;
-    int     epoch_old;
-    int     after_write;
-    bit     neg;
-    longint sec;
-    int     ns;
-
-    // setup step
-    check_tod(s);
-    setup = longint'($floor(old_ns - 4000.0 - pps_tod_ns(last_snap.t_ns) + 0.5));
-    t_before = $realtime;
-    tod_step(setup < 0, (setup < 0 ? -setup : setup) / 1_000_000_000,
-             int'((setup < 0 ? -setup : setup) % 1_000_000_000));
-    setup_ns = pps_epoch_edge_ns;
-    if (setup_ns < t_before) begin
-      tb_error($sformatf("%s: setup step not seen on the time-of-day bus", name));
-    end
-    epoch_old = last_snap.epoch;
-
-    // the call falls lead edges from now, so the step lands near old_ns
-    @(negedge clk);
-    now_ns = $realtime;
-    lead = int'($floor((old_ns - pps_tod_ns(now_ns + CORE_PERIOD_NS / 2.0)) / rate + 0.5)) -
-        pps_land_cycles;
-    if (lead < 300) begin
-      tb_error($sformatf("%s: only %0d cycles left to place the step", name, lead));
-      lead = 300;
-    end
-    planned_call_ns = now_ns + real'(lead) * CORE_PERIOD_NS;
-    land_ns = planned_call_ns + real'(pps_land_cycles) * CORE_PERIOD_NS - CORE_PERIOD_NS / 2.0;
-    tod_land = pps_tod_ns(land_ns);
-    if (fixed) begin
-      delta = amount;
-    end else begin
-      delta = longint'($floor(tick_ns - tod_land - (real'(edges_before) - 0.5) * rate + 0.5));
-    end
-    pps_load_step(delta, neg, sec, ns);
-    mtsu_model_tod_step(epoch_old, int'(neg), sec, ns);
-    u_tod_mon.expect_step(neg, sec, longint'(ns));
-    while ($realtime < planned_call_ns - 1.5 * CORE_PERIOD_NS) begin
-      @(negedge clk);
-    end
-    pps_issue(neg, call_ns);
-    if (call_ns - planned_call_ns > 0.1 || planned_call_ns - call_ns > 0.1) begin
-      tb_error($sformatf("%s: step call missed its edge by %.2f ns", name,
-                         call_ns - planned_call_ns));
-    end
-    $display("%s: step %s%0d s %0d ns at %.3f ns into the second, %.3f ns past a tick",
-             name, neg ? "-" : "+", sec, ns, tod_land - 1e9 * $floor(tod_land / 1e9),
-             tod_land - pps_period_ns * $floor(tod_land / pps_period_ns));
-
-    // pulses until the last expected one has fallen
-    end_ns = land_ns + real'(fixed ? 4000 : edges_before + 400) * CORE_PERIOD_NS +
-        pps_width_ns / rate * CORE_PERIOD_NS;
-    while ($realtime < end_ns) begin
-      @(negedge clk);
-    end
-
-    // latency from the write, then the pulses from where the step landed
-    after_write = int'($floor((pps_epoch_edge_ns - pps_write_edge_ns) / CORE_PERIOD_NS + 0.5));
-    if (after_write != 59) begin
-      tb_error($sformatf("%s: step published %0d edges after the STEP_CTRL write took effect, 59 specified",
-                         name, after_write));
-    end
-    placed = pps_epoch_edge_ns - land_ns < 0.1 && land_ns - pps_epoch_edge_ns < 0.1;
-    if (!placed) begin
-      $display("%s: step published %.0f edges from the planned edge, tried again", name,
-               (pps_epoch_edge_ns - land_ns) / CORE_PERIOD_NS);
-      if (pps_epoch_edge_ns > call_ns) begin
-        land_ns = pps_epoch_edge_ns;
-      end
-    end
-    pps_expected.delete();
-    pps_expect_segment(setup_ns, land_ns - CORE_PERIOD_NS, epoch_old);
-    pps_expect_segment(land_ns, end_ns, (epoch_old + 1) & 16'hffff);
-    pps_compare(name, setup_ns, end_ns);
-    check_tod(s);
+    pps_cases::pps_case_once(name, old_ns, tick_ns, edges_before, fixed, amount, placed);
   endtask
 
   // A new period and width written before a step apply at the first tick

@@ -179,29 +179,44 @@ module tb_top
     end
   end
 
-  task automatic reg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata);
-    while (access_busy) begin
-      @(negedge clk);
-    end
-    access_busy = 1'b1;
-    access_write = write;
-    access_addr = addr;
-    access_wdata = wdata;
-    access_valid = 1'b1;
-    wait (!access_valid);
-    rdata = access_rdata;
-    access_busy = 1'b0;
-  endtask
+  // A module task is copied by Verilator into every process that calls it,
+  // and the copies made the test processes too large to compile in
+  // reasonable time. The helpers called most are therefore static class
+  // methods, which it compiles once, and module tasks of the same names pass
+  // the calls on.
+  class reg_master;
+    static task reg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                              output logic [31:0] rdata);
+      while (access_busy) begin
+        @(negedge clk);
+      end
+      access_busy = 1'b1;
+      access_write = write;
+      access_addr = addr;
+      access_wdata = wdata;
+      access_valid = 1'b1;
+      wait (!access_valid);
+      rdata = access_rdata;
+      access_busy = 1'b0;
+    endtask
+
+    static task reg_write(input logic [15:0] addr, input logic [31:0] data);
+      logic [31:0] unused;
+
+      reg_access(1'b1, addr, data, unused);
+    endtask
+
+    static task reg_read(input logic [15:0] addr, output logic [31:0] data);
+      reg_access(1'b0, addr, '0, data);
+    endtask
+  endclass
 
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
-    logic [31:0] unused;
-
-    reg_access(1'b1, addr, data, unused);
+    reg_master::reg_write(addr, data);
   endtask
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
-    reg_access(1'b0, addr, '0, data);
+    reg_master::reg_read(addr, data);
   endtask
 
   // ==========================================================================
@@ -228,96 +243,172 @@ module tb_top
   bit    have_last_snap;
   int    snapshots_checked;
 
-  task automatic snapshot(output snap_t s);
-    logic [31:0] data;
+  class tod_checker;
+    static task snapshot(output snap_t s);
+      logic [31:0] data;
 
-    while (snap_busy) begin
-      @(posedge clk);
-    end
-    snap_busy = 1'b1;
-    reg_read(R_SNAP_NS, data);
-    s.t_ns = u_axil.last_ar_ns;
-    s.ns = int'(data[29:0]);
-    reg_read(R_SNAP_FRAC_EPOCH, data);
-    s.frac = int'(data[15:0]);
-    s.epoch = int'(data[31:16]);
-    reg_read(R_SNAP_SEC_LO, data);
-    s.sec = longint'(data);
-    reg_read(R_SNAP_SEC_HI, data);
-    s.sec = s.sec | (longint'(data[15:0]) << 32);
-    reg_read(R_SNAP_TB_LO, data);
-    s.tbase = longint'(data);
-    reg_read(R_SNAP_TB_HI, data);
-    s.tbase = s.tbase | (longint'(data) << 32);
-    snap_busy = 1'b0;
+      while (snap_busy) begin
+        @(posedge clk);
+      end
+      snap_busy = 1'b1;
+      reg_read(R_SNAP_NS, data);
+      s.t_ns = u_axil.last_ar_ns;
+      s.ns = int'(data[29:0]);
+      reg_read(R_SNAP_FRAC_EPOCH, data);
+      s.frac = int'(data[15:0]);
+      s.epoch = int'(data[31:16]);
+      reg_read(R_SNAP_SEC_LO, data);
+      s.sec = longint'(data);
+      reg_read(R_SNAP_SEC_HI, data);
+      s.sec = s.sec | (longint'(data[15:0]) << 32);
+      reg_read(R_SNAP_TB_LO, data);
+      s.tbase = longint'(data);
+      reg_read(R_SNAP_TB_HI, data);
+      s.tbase = s.tbase | (longint'(data) << 32);
+      snap_busy = 1'b0;
+    endtask
+
+    static task anchor_tod();
+      snap_t s;
+      real   start_cycles;
+
+      snapshot(s);
+      mtsu_model_tod_anchor(s.t_ns, s.sec, s.ns, s.frac, s.epoch);
+
+      // time base counted from the reset release, in core cycles
+      start_cycles = (s.t_ns - reset_release_ns) / CORE_PERIOD_NS -
+                     real'(s.tbase) / 65536.0 / CORE_PERIOD_NS;
+      $display("time base started %.2f core cycles after the core reset release", start_cycles);
+      if (check_start && (start_cycles > 32.0 || start_cycles < 0.0)) begin
+        tb_error("time base did not start within 32 core cycles of the core reset release");
+      end
+
+      // no step since the reset, so the two scales still coincide
+      if (check_start && ((s.sec * 64'd1_000_000_000 + 64'(s.ns)) * 64'd65536 + 64'(s.frac)) !=
+          64'(s.tbase)) begin
+        tb_error($sformatf("time of day %0d s %0d ns %0d frac differs from time base %h after reset",
+                           s.sec, s.ns, s.frac, s.tbase));
+      end
+      last_snap = s;
+      have_last_snap = 1'b1;
+      tod_monitor_on = 1'b1;
+      $display("%0t time of day anchored at %0d s %0d ns, epoch %0d", $realtime, s.sec, s.ns,
+               s.epoch);
+    endtask
+
+    // Snapshot against the model, and against the previous snapshot: within
+    // one epoch the offset to the time base is fixed and the rate is bounded.
+    static task check_tod(output snap_t s);
+      while (check_busy) begin
+        @(negedge clk);
+      end
+      check_busy = 1'b1;
+      check_valid = 1'b1;
+      wait (!check_valid);
+      s = last_snap;
+      check_busy = 1'b0;
+    endtask
+
+    static task check_tod_now(output snap_t s);
+      real err;
+
+      snapshot(s);
+      err = mtsu_model_tod_error(s.t_ns, s.sec, s.ns, s.frac, s.epoch);
+      if (err > 0.01 || err < -0.01) begin
+        tb_error($sformatf("time of day %0d s %0d ns epoch %0d is %.4f ns off the model", s.sec,
+                           s.ns, s.epoch, err));
+      end
+      if (have_last_snap && s.epoch == last_snap.epoch) begin
+        real dt = s.t_ns - last_snap.t_ns;
+        real dtod = real'(s.sec - last_snap.sec) * 1e9 + real'(s.ns - last_snap.ns) +
+                    real'(s.frac - last_snap.frac) / 65536.0;
+        real dtb = real'(s.tbase - last_snap.tbase) / 65536.0;
+        if (dtod < 0.0 || dtod > dt * 1.0001 + 0.01 || dtod < dt * 0.9999 - 0.01) begin
+          tb_error($sformatf("time of day moved %.3f ns in %.3f ns without a step", dtod, dt));
+        end
+        if (dtod - dtb > 0.0001 || dtod - dtb < -0.0001) begin
+          tb_error($sformatf("time of day and time base differ by %.5f ns within epoch %0d",
+                             dtod - dtb, s.epoch));
+        end
+      end
+      last_snap = s;
+      have_last_snap = 1'b1;
+      snapshots_checked++;
+    endtask
+
+    // step by a signed amount, telling the model first
+    static task tod_step(input bit neg, input longint sec, input int ns);
+      snap_t s;
+      logic [31:0] data;
+
+      check_tod(s);
+      mtsu_model_tod_step(s.epoch, int'(neg), sec, ns);
+      u_tod_mon.expect_step(neg, sec, longint'(ns));
+      reg_write(R_STEP_NS, 32'(ns));
+      reg_write(R_STEP_SEC_LO, sec[31:0]);
+      reg_write(R_STEP_SEC_HI, {16'h0, sec[47:32]});
+      reg_write(R_STEP_CTRL, {30'h0, neg, 1'b1});
+      do begin
+        reg_read(R_STEP_CTRL, data);
+      end while (data[31]);
+      check_tod(s);
+    endtask
+
+    // port latency or asymmetry, applied with a zero-size step
+    static task set_port_offset(input int port, input bit asym, input int value,
+                                   output int cycles);
+      snap_t s;
+      int    latency_now;
+      int    asym_now;
+      real   t0;
+
+      check_tod(s);
+      latency_now = asym ? port_latency[port] : value;
+      asym_now = asym ? value : port_asym[port];
+      mtsu_model_tod_step(s.epoch, 0, 0, 0);
+      mtsu_model_set_port_offsets(port, s.epoch + 1, latency_now, asym_now);
+      port_latency[port] = latency_now;
+      port_asym[port] = asym_now;
+      t0 = $realtime;
+      reg_write(port_reg(port, asym ? P_ASYM : P_LATENCY), value);
+      cycles = 0;
+      forever begin
+        snap_t n;
+        check_tod(n);
+        if (n.epoch != s.epoch) begin
+          if (n.epoch != ((s.epoch + 1) & 32'hffff)) begin
+            tb_error($sformatf("latency write moved the epoch from %0d to %0d", s.epoch, n.epoch));
+          end
+          break;
+        end
+        if ($realtime - t0 > 10000.0) begin
+          tb_error("latency write did not step the epoch within 10 us");
+          break;
+        end
+      end
+      cycles = int'((last_snap.t_ns - t0) / CORE_PERIOD_NS);
+    endtask
+  endclass
+
+  task automatic snapshot(output snap_t s);
+    tod_checker::snapshot(s);
   endtask
 
   task automatic anchor_tod();
-    snap_t s;
-    real   start_cycles;
-
-    snapshot(s);
-    mtsu_model_tod_anchor(s.t_ns, s.sec, s.ns, s.frac, s.epoch);
-
-    // time base counted from the reset release, in core cycles
-    start_cycles = (s.t_ns - reset_release_ns) / CORE_PERIOD_NS -
-                   real'(s.tbase) / 65536.0 / CORE_PERIOD_NS;
-    $display("time base started %.2f core cycles after the core reset release", start_cycles);
-    if (check_start && (start_cycles > 32.0 || start_cycles < 0.0)) begin
-      tb_error("time base did not start within 32 core cycles of the core reset release");
-    end
-
-    // no step since the reset, so the two scales still coincide
-    if (check_start && ((s.sec * 64'd1_000_000_000 + 64'(s.ns)) * 64'd65536 + 64'(s.frac)) !=
-        64'(s.tbase)) begin
-      tb_error($sformatf("time of day %0d s %0d ns %0d frac differs from time base %h after reset",
-                         s.sec, s.ns, s.frac, s.tbase));
-    end
-    last_snap = s;
-    have_last_snap = 1'b1;
-    tod_monitor_on = 1'b1;
-    $display("%0t time of day anchored at %0d s %0d ns, epoch %0d", $realtime, s.sec, s.ns,
-             s.epoch);
+    tod_checker::anchor_tod();
   endtask
 
-  // Snapshot against the model, and against the previous snapshot: within
-  // one epoch the offset to the time base is fixed and the rate is bounded.
   task automatic check_tod(output snap_t s);
-    while (check_busy) begin
-      @(negedge clk);
-    end
-    check_busy = 1'b1;
-    check_valid = 1'b1;
-    wait (!check_valid);
-    s = last_snap;
-    check_busy = 1'b0;
+    tod_checker::check_tod(s);
   endtask
 
-  task automatic check_tod_now(output snap_t s);
-    real err;
+  task automatic tod_step(input bit neg, input longint sec, input int ns);
+    tod_checker::tod_step(neg, sec, ns);
+  endtask
 
-    snapshot(s);
-    err = mtsu_model_tod_error(s.t_ns, s.sec, s.ns, s.frac, s.epoch);
-    if (err > 0.01 || err < -0.01) begin
-      tb_error($sformatf("time of day %0d s %0d ns epoch %0d is %.4f ns off the model", s.sec,
-                         s.ns, s.epoch, err));
-    end
-    if (have_last_snap && s.epoch == last_snap.epoch) begin
-      real dt = s.t_ns - last_snap.t_ns;
-      real dtod = real'(s.sec - last_snap.sec) * 1e9 + real'(s.ns - last_snap.ns) +
-                  real'(s.frac - last_snap.frac) / 65536.0;
-      real dtb = real'(s.tbase - last_snap.tbase) / 65536.0;
-      if (dtod < 0.0 || dtod > dt * 1.0001 + 0.01 || dtod < dt * 0.9999 - 0.01) begin
-        tb_error($sformatf("time of day moved %.3f ns in %.3f ns without a step", dtod, dt));
-      end
-      if (dtod - dtb > 0.0001 || dtod - dtb < -0.0001) begin
-        tb_error($sformatf("time of day and time base differ by %.5f ns within epoch %0d",
-                           dtod - dtb, s.epoch));
-      end
-    end
-    last_snap = s;
-    have_last_snap = 1'b1;
-    snapshots_checked++;
+  task automatic set_port_offset(input int port, input bit asym, input int value,
+                                 output int cycles);
+    tod_checker::set_port_offset(port, asym, value, cycles);
   endtask
 
   // One process takes every checked snapshot, periodic or requested. A
@@ -341,69 +432,16 @@ module tb_top
     forever begin
       @(snap_due);
       if (check_valid) begin
-        check_tod_now(s);
+        tod_checker::check_tod_now(s);
         check_valid = 1'b0;
       end else if ($realtime >= snap_next_ns) begin
         snap_next_ns = $realtime + 4000.0;
         if (tod_monitor_on && rst_n) begin
-          check_tod_now(s);
+          tod_checker::check_tod_now(s);
         end
       end
     end
   end
-
-  // step by a signed amount, telling the model first
-  task automatic tod_step(input bit neg, input longint sec, input int ns);
-    snap_t s;
-    logic [31:0] data;
-
-    check_tod(s);
-    mtsu_model_tod_step(s.epoch, int'(neg), sec, ns);
-    u_tod_mon.expect_step(neg, sec, longint'(ns));
-    reg_write(R_STEP_NS, 32'(ns));
-    reg_write(R_STEP_SEC_LO, sec[31:0]);
-    reg_write(R_STEP_SEC_HI, {16'h0, sec[47:32]});
-    reg_write(R_STEP_CTRL, {30'h0, neg, 1'b1});
-    do begin
-      reg_read(R_STEP_CTRL, data);
-    end while (data[31]);
-    check_tod(s);
-  endtask
-
-  // port latency or asymmetry, applied with a zero-size step
-  task automatic set_port_offset(input int port, input bit asym, input int value,
-                                 output int cycles);
-    snap_t s;
-    int    latency_now;
-    int    asym_now;
-    real   t0;
-
-    check_tod(s);
-    latency_now = asym ? port_latency[port] : value;
-    asym_now = asym ? value : port_asym[port];
-    mtsu_model_tod_step(s.epoch, 0, 0, 0);
-    mtsu_model_set_port_offsets(port, s.epoch + 1, latency_now, asym_now);
-    port_latency[port] = latency_now;
-    port_asym[port] = asym_now;
-    t0 = $realtime;
-    reg_write(port_reg(port, asym ? P_ASYM : P_LATENCY), value);
-    cycles = 0;
-    forever begin
-      snap_t n;
-      check_tod(n);
-      if (n.epoch != s.epoch) begin
-        if (n.epoch != ((s.epoch + 1) & 32'hffff)) begin
-          tb_error($sformatf("latency write moved the epoch from %0d to %0d", s.epoch, n.epoch));
-        end
-        break;
-      end
-      if ($realtime - t0 > 10000.0) begin
-        tb_error("latency write did not step the epoch within 10 us");
-        break;
-      end
-    end
-    cycles = int'((last_snap.t_ns - t0) / CORE_PERIOD_NS);
-  endtask
 
   // ==========================================================================
   // PPS monitor
@@ -513,69 +551,83 @@ module tb_top
     reset_release_ns = $realtime;
   endtask
 
-  task automatic program_block();
-    logic [31:0] data;
+  class bring_up_steps;
+    static task program_block();
+      logic [31:0] data;
 
-    reg_read(R_ID, data);
-    if (data != 32'h4D545355) begin
-      tb_error($sformatf("ID reads %h", data));
-    end
-    reg_read(R_BUILD0, data);
-    if (data[2:0] != 3'(NPORTS) || data[15:8] != 8'(DESKEW)) begin
-      tb_error($sformatf("BUILD0 reads %h", data));
-    end
-    for (int k = 0; k < PCS_LANES; k++) begin
-      reg_write(R_MARKER_0 + 16'(4 * k), 32'(mtsu_model_marker(k)));
-    end
-    reg_write(R_MARKER_INTERVAL, 32'(interval));
-    for (int p = 0; p < NPORTS; p++) begin
-      reg_write(port_reg(p, P_LATENCY), 32'(port_latency[p]));
-      reg_write(port_reg(p, P_ASYM), 32'(port_asym[p]));
-      reg_write(port_reg(p, P_CTRL), 32'h1);
-    end
+      reg_read(R_ID, data);
+      if (data != 32'h4D545355) begin
+        tb_error($sformatf("ID reads %h", data));
+      end
+      reg_read(R_BUILD0, data);
+      if (data[2:0] != 3'(NPORTS) || data[15:8] != 8'(DESKEW)) begin
+        tb_error($sformatf("BUILD0 reads %h", data));
+      end
+      for (int k = 0; k < PCS_LANES; k++) begin
+        reg_write(R_MARKER_0 + 16'(4 * k), 32'(mtsu_model_marker(k)));
+      end
+      reg_write(R_MARKER_INTERVAL, 32'(interval));
+      for (int p = 0; p < NPORTS; p++) begin
+        reg_write(port_reg(p, P_LATENCY), 32'(port_latency[p]));
+        reg_write(port_reg(p, P_ASYM), 32'(port_asym[p]));
+        reg_write(port_reg(p, P_CTRL), 32'h1);
+      end
+    endtask
+
+    static task wait_aligned(input int port, input real timeout_ns);
+      logic [31:0] data;
+      real t0 = $realtime;
+
+      forever begin
+        reg_read(port_reg(port, P_STATUS), data);
+        if (data[0]) begin
+          break;
+        end
+        if ($realtime - t0 > timeout_ns) begin
+          reg_read(port_reg(port, P_BLOCK_LOCK), data);
+          $display("port %0d block lock %h", port, data);
+          reg_read(port_reg(port, P_MARKER_LOCK), data);
+          $display("port %0d marker lock %h", port, data);
+          $fatal(1, "port %0d did not align within %.0f ns", port, timeout_ns);
+        end
+        #500.0;
+      end
+      $display("%0t port %0d aligned after %.1f us", $realtime, port, ($realtime - t0) / 1000.0);
+    endtask
+
+    static task bring_up();
+      mtsu_model_init(NPORTS, seed);
+      mtsu_model_set_interval(interval);
+      configure_geometry();
+      for (int p = 0; p < NPORTS; p++) begin
+        $display("port %0d: ppm %.1f, skew %.1f ns (%.2f blocks), earliest lane %0d, deepest PCS lane %0d",
+                 p, (p % 2 == 0) ? ppm : -ppm, mtsu_model_skew_ns(p),
+                 mtsu_model_skew_ns(p) / 12.8, mtsu_model_earliest_phys(p),
+                 mtsu_model_deepest_lane(p));
+      end
+      pma_go = 1'b1;
+      #50.0;
+      lane_rst_n = '1;
+      reset_core(20.0);
+      repeat (200) @(posedge clk);
+      anchor_tod();
+      program_block();
+      for (int p = 0; p < NPORTS; p++) begin
+        wait_aligned(p, 400000.0);
+      end
+    endtask
+  endclass
+
+  task automatic program_block();
+    bring_up_steps::program_block();
   endtask
 
   task automatic wait_aligned(input int port, input real timeout_ns);
-    logic [31:0] data;
-    real t0 = $realtime;
-
-    forever begin
-      reg_read(port_reg(port, P_STATUS), data);
-      if (data[0]) begin
-        break;
-      end
-      if ($realtime - t0 > timeout_ns) begin
-        reg_read(port_reg(port, P_BLOCK_LOCK), data);
-        $display("port %0d block lock %h", port, data);
-        reg_read(port_reg(port, P_MARKER_LOCK), data);
-        $display("port %0d marker lock %h", port, data);
-        $fatal(1, "port %0d did not align within %.0f ns", port, timeout_ns);
-      end
-      #500.0;
-    end
-    $display("%0t port %0d aligned after %.1f us", $realtime, port, ($realtime - t0) / 1000.0);
+    bring_up_steps::wait_aligned(port, timeout_ns);
   endtask
 
   task automatic bring_up();
-    mtsu_model_init(NPORTS, seed);
-    mtsu_model_set_interval(interval);
-    configure_geometry();
-    for (int p = 0; p < NPORTS; p++) begin
-      $display("port %0d: ppm %.1f, skew %.1f ns (%.2f blocks), earliest lane %0d, deepest PCS lane %0d",
-               p, (p % 2 == 0) ? ppm : -ppm, mtsu_model_skew_ns(p),
-               mtsu_model_skew_ns(p) / 12.8, mtsu_model_earliest_phys(p),
-               mtsu_model_deepest_lane(p));
-    end
-    pma_go = 1'b1;
-    #50.0;
-    lane_rst_n = '1;
-    reset_core(20.0);
-    repeat (200) @(posedge clk);
-    anchor_tod();
-    program_block();
-    for (int p = 0; p < NPORTS; p++) begin
-      wait_aligned(p, 400000.0);
-    end
+    bring_up_steps::bring_up();
   endtask
 
   task automatic traffic(input int port, input int on, input int min_len, input int max_len,
@@ -612,78 +664,88 @@ module tb_top
     value = int'(data);
   endtask
 
-  task automatic drain(input real timeout_ns);
-    real t0 = $realtime;
+  class end_checks;
+    static task drain(input real timeout_ns);
+      real t0 = $realtime;
 
-    traffic_all(0, 64, 64, 1, 1);
-    for (int p = 0; p < NPORTS; p++) begin
-      ready_mode[p] = READY_ALWAYS;
-    end
-    #(2000.0 + 12.8 * real'(DESKEW));
-    forever begin
-      int left = 0;
+      traffic_all(0, 64, 64, 1, 1);
       for (int p = 0; p < NPORTS; p++) begin
-        left += scoreboards[p].outstanding();
+        ready_mode[p] = READY_ALWAYS;
       end
-      if (left == 0 || $realtime - t0 > timeout_ns) begin
-        if (left != 0) begin
-          tb_error($sformatf("%0d frames never arrived", left));
+      #(2000.0 + 12.8 * real'(DESKEW));
+      forever begin
+        int left = 0;
+        for (int p = 0; p < NPORTS; p++) begin
+          left += scoreboards[p].outstanding();
         end
-        break;
+        if (left == 0 || $realtime - t0 > timeout_ns) begin
+          if (left != 0) begin
+            tb_error($sformatf("%0d frames never arrived", left));
+          end
+          break;
+        end
+        #1000.0;
       end
-      #1000.0;
-    end
+    endtask
+
+    static task check_counters();
+      int value;
+
+      for (int p = 0; p < NPORTS; p++) begin
+        mtsu_scoreboard sb = scoreboards[p];
+
+        read_port(p, P_DROP_CNT, value);
+        if (!sb.allow_drop && sb.loose_missing == 0 && value != 0) begin
+          tb_error($sformatf("port %0d: %0d drops counted", p, value));
+        end
+        if (sb.allow_drop && sb.loose_missing == 0 && value != sb.dropped) begin
+          tb_error($sformatf("port %0d: %0d drops counted, %0d frames missing", p, value,
+                             sb.dropped));
+        end
+        read_port(p, P_FRAME_CNT, value);
+        if (value != sb.delivered + sb.garbage + sb.garbage_clean - sb.count_base) begin
+          tb_error($sformatf("port %0d: frame counter %0d, %0d delivered", p, value,
+                             sb.delivered + sb.garbage + sb.garbage_clean - sb.count_base));
+        end
+        read_port(p, P_CANCEL_CNT, value);
+        if (value < sb.cancelled) begin
+          tb_error($sformatf("port %0d: cancel counter %0d, %0d cancelled", p, value,
+                             sb.cancelled));
+        end
+        read_port(p, P_TRUNC_CNT, value);
+        if (value != sb.trunc_frames) begin
+          tb_error($sformatf("port %0d: truncation counter %0d, %0d truncated", p, value,
+                             sb.trunc_frames));
+        end
+        read_port(p, P_STAMP_INV_CNT, value);
+        if (sb.count_base == 0 && value < sb.n_invalid) begin
+          tb_error($sformatf("port %0d: %0d invalid stamps counted, %0d delivered", p, value,
+                             sb.n_invalid));
+        end
+        read_port(p, P_RESYNC_CNT, value);
+        if (value != 0) begin
+          tb_error($sformatf("port %0d: %0d stamp resynchronizations", p, value));
+        end
+        for (int l = 0; l < LANES; l++) begin
+          read_port(p, P_GRAY_JUMP_0 + 16'(4 * l), value);
+          if (value != 0 && !gray_allowed[p][l]) begin
+            tb_error($sformatf("port %0d lane %0d: %0d Gray jumps with no fault injected", p, l,
+                               value));
+          end
+          if (value != 0) begin
+            $display("port %0d lane %0d: %0d Gray jumps after an injected fault", p, l, value);
+          end
+        end
+      end
+    endtask
+  endclass
+
+  task automatic drain(input real timeout_ns);
+    end_checks::drain(timeout_ns);
   endtask
 
   task automatic check_counters();
-    int value;
-
-    for (int p = 0; p < NPORTS; p++) begin
-      mtsu_scoreboard sb = scoreboards[p];
-
-      read_port(p, P_DROP_CNT, value);
-      if (!sb.allow_drop && sb.loose_missing == 0 && value != 0) begin
-        tb_error($sformatf("port %0d: %0d drops counted", p, value));
-      end
-      if (sb.allow_drop && sb.loose_missing == 0 && value != sb.dropped) begin
-        tb_error($sformatf("port %0d: %0d drops counted, %0d frames missing", p, value,
-                           sb.dropped));
-      end
-      read_port(p, P_FRAME_CNT, value);
-      if (value != sb.delivered + sb.garbage + sb.garbage_clean - sb.count_base) begin
-        tb_error($sformatf("port %0d: frame counter %0d, %0d delivered", p, value,
-                           sb.delivered + sb.garbage + sb.garbage_clean - sb.count_base));
-      end
-      read_port(p, P_CANCEL_CNT, value);
-      if (value < sb.cancelled) begin
-        tb_error($sformatf("port %0d: cancel counter %0d, %0d cancelled", p, value,
-                           sb.cancelled));
-      end
-      read_port(p, P_TRUNC_CNT, value);
-      if (value != sb.trunc_frames) begin
-        tb_error($sformatf("port %0d: truncation counter %0d, %0d truncated", p, value,
-                           sb.trunc_frames));
-      end
-      read_port(p, P_STAMP_INV_CNT, value);
-      if (sb.count_base == 0 && value < sb.n_invalid) begin
-        tb_error($sformatf("port %0d: %0d invalid stamps counted, %0d delivered", p, value,
-                           sb.n_invalid));
-      end
-      read_port(p, P_RESYNC_CNT, value);
-      if (value != 0) begin
-        tb_error($sformatf("port %0d: %0d stamp resynchronizations", p, value));
-      end
-      for (int l = 0; l < LANES; l++) begin
-        read_port(p, P_GRAY_JUMP_0 + 16'(4 * l), value);
-        if (value != 0 && !gray_allowed[p][l]) begin
-          tb_error($sformatf("port %0d lane %0d: %0d Gray jumps with no fault injected", p, l,
-                             value));
-        end
-        if (value != 0) begin
-          $display("port %0d lane %0d: %0d Gray jumps after an injected fault", p, l, value);
-        end
-      end
-    end
+    end_checks::check_counters();
   endtask
 
   task automatic finish_test();
