@@ -85,7 +85,7 @@
     // the edges from first_ns to last_ns, by section 7.4, appended in order.
     // A tick reached while the previous pulse is still high gives none.
     static function void pps_expect_segment(input real first_ns, input real last_ns,
-                                               input int epoch);
+                                            input int epoch);
       real rate = mtsu_model_rate_ns();
       real rest0 = mtsu_model_pps_rest(first_ns, epoch, int'(pps_period_ns), 0);
 
@@ -288,7 +288,7 @@
   // write took effect on another edge than planned.
   class pps_cases;
     static task pps_case(input string name, input real old_ns, input real tick_ns,
-                            input int edges_before, input bit fixed, input longint amount);
+                         input int edges_before, input bit fixed, input longint amount);
       for (int attempt = 0; attempt < 3; attempt++) begin
         bit placed;
 
@@ -301,8 +301,8 @@
     endtask
 
     static task pps_case_once(input string name, input real old_ns, input real tick_ns,
-                                 input int edges_before, input bit fixed, input longint amount,
-                                 output bit placed);
+                              input int edges_before, input bit fixed, input longint amount,
+                              output bit placed);
       snap_t  s;
       real    rate = mtsu_model_rate_ns();
       real    now_ns;

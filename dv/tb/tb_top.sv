@@ -186,7 +186,7 @@ module tb_top
   // the calls on.
   class reg_master;
     static task reg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                              output logic [31:0] rdata);
+                           output logic [31:0] rdata);
       while (access_busy) begin
         @(negedge clk);
       end
@@ -356,7 +356,7 @@ module tb_top
 
     // port latency or asymmetry, applied with a zero-size step
     static task set_port_offset(input int port, input bit asym, input int value,
-                                   output int cycles);
+                                output int cycles);
       snap_t s;
       int    latency_now;
       int    asym_now;
