@@ -352,24 +352,37 @@
     ref_checks++;
   endtask
 
-  task automatic ref_check_expect(input string where, input int expected);
-    int seen;
+  // The checks that most tests repeat are class methods, so that Verilator
+  // compiles them once instead of copying them into every caller.
+  class ref_expectations;
+    static task ref_check_expect(input string where, input int expected);
+      int seen;
 
-    ref_check(where, seen);
-    if (seen != expected) begin
-      tb_error($sformatf("%s: %s raised, the test expects %s", where, ref_event_names(seen),
-                         ref_event_names(expected)));
-    end
+      ref_check(where, seen);
+      if (seen != expected) begin
+        tb_error($sformatf("%s: %s raised, the test expects %s", where, ref_event_names(seen),
+                           ref_event_names(expected)));
+      end
+    endtask
+
+    // one pulse at tick k with an offset, checked half a period later
+    static task ref_tick_pulse(input string where, input longint k, input real offset_ns,
+                               input real width_ns, input int expected);
+      real t = ref_tick(k, offset_ns, ref_epoch);
+
+      u_pps.pulse(t, width_ns);
+      ref_wait_until(t + real'(ref_period) / 2.0);
+      ref_check_expect(where, expected);
+    endtask
+  endclass
+
+  task automatic ref_check_expect(input string where, input int expected);
+    ref_expectations::ref_check_expect(where, expected);
   endtask
 
-  // one pulse at tick k with an offset, checked half a period later
   task automatic ref_tick_pulse(input string where, input longint k, input real offset_ns,
                                 input real width_ns, input int expected);
-    real t = ref_tick(k, offset_ns, ref_epoch);
-
-    u_pps.pulse(t, width_ns);
-    ref_wait_until(t + real'(ref_period) / 2.0);
-    ref_check_expect(where, expected);
+    ref_expectations::ref_tick_pulse(where, k, offset_ns, width_ns, expected);
   endtask
 
   // Rising edges from a free-running source. The period is a fraction of a
