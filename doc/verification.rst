@@ -29,6 +29,13 @@ Cover points             ``mtsu_tb_cover.sv``       Covergroups of the test plan
 Design hooks             ``tb_hooks.svh``           Paths of the RAM wrappers for parity injection
 ======================== ========================== ===============================================
 
+The helpers that the tests call most often (register access, snapshots,
+time steps, bring-up, drain, the PPS cases and the reference pulse checks)
+are static methods of classes declared inside ``tb_top``, and module tasks of
+the same names pass the calls on. Verilator copies a module task into every
+process that calls it, and with plain tasks one test process grew to about
+220,000 lines of C++, which took most of the CPU time of a top-level build.
+
 1.1 Clocks
 ----------
 
