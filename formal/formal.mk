@@ -15,7 +15,7 @@ FORMAL_PROOFS := fifo/mtsu_fifo:depth3 \
 # the frame output and its RAM models
 FRAME_OUT_FILES := rtl/mtsu_pkg.sv,rtl/models/mtsu_regfile_model.sv,$\
                    rtl/models/fakeregfile_32x46.sv,rtl/models/fakeregfile_64x64.sv,$\
-                   rtl/models/fakeregfile_128x64.sv,rtl/mtsu_ram_tile.sv,$\
+                   rtl/mtsu_ram_tile.sv,$\
                    rtl/mtsu_ram_1r1w.sv,rtl/mtsu_fifo.sv,rtl/mtsu_fifo_reg.sv,$\
                    rtl/mtsu_frame_writer.sv,rtl/mtsu_frame_commit.sv,$\
                    rtl/mtsu_frame_reader.sv,rtl/mtsu_frame_out.sv

@@ -29,12 +29,17 @@ module mtsu_ram_1r1w #(
 
   localparam int FLOP_MAX_BITS = 4096;
 
-  // 1R1W register-file macros of the platform, area in 0.001 um2
-  localparam int KINDS = 3;
+  // Deep arrays are tiled from fakeregfile_64x64, and fakeregfile_128x64 is
+  // not used, because its platform abstract draws the supply rails 24 nm from
+  // the signal pins and no layout routes to them without spacing faults.
+  //
+  // Area is in 0.001 um2 and counts the 2 um placement halo on the pin edge,
+  // so that one large macro wins over several small ones of the same bits.
+  localparam int KINDS = 2;
   localparam int KIND_W = $clog2(KINDS);
-  localparam int KIND_WORDS[KINDS] = '{32, 64, 128};
-  localparam int KIND_BITS[KINDS] = '{46, 64, 64};
-  localparam int KIND_AREA[KINDS] = '{82413, 229324, 275188};
+  localparam int KIND_WORDS[KINDS] = '{32, 64};
+  localparam int KIND_BITS[KINDS] = '{46, 64};
+  localparam int KIND_AREA[KINDS] = '{135744, 290080};
 
   function automatic int rows_of(input logic [KIND_W-1:0] kind);
     return (DEPTH + KIND_WORDS[kind] - 1) / KIND_WORDS[kind];

@@ -3,7 +3,7 @@
 // ============================================================================
 
 module mtsu_ram_tile #(
-    parameter  int WORDS  = 128,
+    parameter  int WORDS  = 64,
     parameter  int BITS   = 64,
     localparam int WORD_W = $clog2(WORDS),
     localparam int BIT_W  = $clog2(BITS)
@@ -41,20 +41,8 @@ module mtsu_ram_tile #(
         .wdata_in (wdata),
         .wmask_in (MASK_ALL)
     );
-  end else if (WORDS == 64 && BITS == 64) begin : g_cell
-    fakeregfile_64x64 u_cell (
-        .rclk     (clk),
-        .ren_in   (re),
-        .raddr_in (raddr),
-        .rdata_out(rdata),
-        .wclk     (clk),
-        .wen_in   (we),
-        .waddr_in (waddr),
-        .wdata_in (wdata),
-        .wmask_in (MASK_ALL)
-    );
   end else begin : g_cell
-    fakeregfile_128x64 u_cell (
+    fakeregfile_64x64 u_cell (
         .rclk     (clk),
         .ren_in   (re),
         .raddr_in (raddr),
@@ -78,8 +66,7 @@ module mtsu_ram_tile #(
   // ==========================================================================
 
   initial begin
-    assert ((WORDS == 32 && BITS == 46) || (WORDS == 64 && BITS == 64)
-            || (WORDS == 128 && BITS == 64))
+    assert ((WORDS == 32 && BITS == 46) || (WORDS == 64 && BITS == 64))
     else $fatal(1, "no register-file macro of %0d words by %0d bits", WORDS, BITS);
   end
 `endif

@@ -2,7 +2,6 @@
 rtl/models/mtsu_regfile_model.sv
 rtl/models/fakeregfile_32x46.sv
 rtl/models/fakeregfile_64x64.sv
-rtl/models/fakeregfile_128x64.sv
 dv/tb/mtsu_tb_pkg.sv
 dv/tb/mtsu_tb_pma.sv
 dv/tb/mtsu_tb_axis_sink.sv

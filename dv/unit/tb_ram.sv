@@ -174,10 +174,10 @@ endmodule
 module tb_ram;
 
   // flip-flops, each register-file size, tiles in depth with a partial last
-  // row, and padded columns
-  localparam int CASES = 8;
-  localparam int CASE_WIDTH[CASES] = '{32, 50, 138, 90, 100, 99, 146, 264};
-  localparam int CASE_DEPTH[CASES] = '{64, 64, 32, 60, 48, 360, 256, 512};
+  // row, and padded columns, up to the deepest deskew bank
+  localparam int CASES = 10;
+  localparam int CASE_WIDTH[CASES] = '{32, 50, 138, 90, 100, 99, 146, 264, 34, 99};
+  localparam int CASE_DEPTH[CASES] = '{64, 64, 32, 60, 48, 360, 256, 512, 128, 680};
 
   logic             clk;
   logic [CASES-1:0] done;

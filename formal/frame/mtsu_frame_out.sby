@@ -25,7 +25,7 @@ prove: abc pdr
 induct: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -G FRAME_WORDS=6 -G DESC_DEPTH=2 -G LEN_MAX=96 -G START_BOUND=5 -G STAMP_LAG=64 mtsu_pkg.sv mtsu_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv mtsu_ram_tile.sv mtsu_ram_1r1w.sv mtsu_fifo.sv mtsu_fifo_reg.sv mtsu_frame_writer.sv mtsu_frame_commit.sv mtsu_frame_reader.sv mtsu_frame_out.sv mtsu_frame_out_props.sv --top mtsu_frame_out_props
+read_slang -D FORMAL -D SYNTHESIS -G FRAME_WORDS=6 -G DESC_DEPTH=2 -G LEN_MAX=96 -G START_BOUND=5 -G STAMP_LAG=64 mtsu_pkg.sv mtsu_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv mtsu_ram_tile.sv mtsu_ram_1r1w.sv mtsu_fifo.sv mtsu_fifo_reg.sv mtsu_frame_writer.sv mtsu_frame_commit.sv mtsu_frame_reader.sv mtsu_frame_out.sv mtsu_frame_out_props.sv --top mtsu_frame_out_props
 prep -top mtsu_frame_out_props
 
 [files]
@@ -33,7 +33,6 @@ prep -top mtsu_frame_out_props
 ../../rtl/models/mtsu_regfile_model.sv
 ../../rtl/models/fakeregfile_32x46.sv
 ../../rtl/models/fakeregfile_64x64.sv
-../../rtl/models/fakeregfile_128x64.sv
 ../../rtl/mtsu_ram_tile.sv
 ../../rtl/mtsu_ram_1r1w.sv
 ../../rtl/mtsu_fifo.sv
