@@ -140,25 +140,35 @@ if {[llength $core_outputs] > 0} {
 # more than one code step away, so these paths are bounded to one core
 # period at setup and to zero at hold, on the data path alone.
 #
-# Every other path between the two clocks is false. It ends in a one-bit
-# synchronizer, a toggle handshake whose data is held until acknowledged,
-# or FIFO storage read only after its write pointer has crossed.
+# The lane FIFO storage is read in the core clock once the write pointer
+# has passed its two-stage synchronizer. Its paths are bounded alike, so the
+# layout checks that a word settles within one core period, sooner than its
+# pointer can arrive, instead of leaving the path false.
 #
-# A false path between the clocks would also cover, and outrank, the Gray
+# Every other path between the two clocks is false. It ends in a one-bit
+# synchronizer or in a toggle handshake whose data is held until
+# acknowledged.
+#
+# A false path between the clocks would also cover, and outrank, these
 # bounds. The exceptions therefore name the lane side of each crossing:
 # its Gray registers, whose names hold "gray" (the counters and pointers
 # that launch a code and the synchronizer that takes the read pointer),
-# and its other registers and inputs. Only lane registers are named,
-# because synthesis keeps every register that a constraint names apart.
+# the FIFO storage, whose names hold "mem_q", and its other registers and
+# inputs. Only lane registers are named, because synthesis keeps every
+# register that a constraint names apart.
 if {[llength $lane_clocks] > 0} {
   set core_clock [get_clocks clk]
 
   foreach lane_clock $lane_clocks {
     set gray {}
+    set storage {}
     set other {}
     foreach register [all_registers -clock $lane_clock] {
-      if {[string match *gray* [get_full_name $register]]} {
+      set name [get_full_name $register]
+      if {[string match *gray* $name]} {
         lappend gray $register
+      } elseif {[string match *mem_q* $name]} {
+        lappend storage $register
       } else {
         lappend other $register
       }
@@ -169,6 +179,10 @@ if {[llength $lane_clocks] > 0} {
       set_min_delay -ignore_clock_latency 0 -from $gray -to $core_clock
       set_max_delay -ignore_clock_latency $core_period -from $core_clock -to $gray
       set_min_delay -ignore_clock_latency 0 -from $core_clock -to $gray
+    }
+    if {[llength $storage] > 0} {
+      set_max_delay -ignore_clock_latency $core_period -from $storage -to $core_clock
+      set_min_delay -ignore_clock_latency 0 -from $storage -to $core_clock
     }
     set_false_path -from [concat $other [dict get $lane_inputs $lane_clock]] -to $core_clock
     set_false_path -from $core_clock -to $other
