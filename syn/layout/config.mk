@@ -29,32 +29,9 @@ export CORNERS = WC BC
 # Register-file macros
 # ----------------------------------------------------------------------------
 
-MACRO_NAMES = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_NAMES = fakeregfile_32x46 fakeregfile_64x64
 
-# The platform abstract of fakeregfile_128x64 draws its M4 supply rails 24 nm
-# from the ends of its M4 signal pins, closer than the corner and end-of-line
-# spacing of M4, so half of its pins cannot be reached without a spacing
-# fault. The layout reads a copy whose rails end 96 nm from the pin edge, as
-# in fakeregfile_32x46 and fakeregfile_64x64. MACRO_ABSTRACT = platform
-# reads the platform abstract as it is.
-MACRO_ABSTRACT  ?= fixed
-FIXED_ABSTRACTS  = fakeregfile_128x64
-ABSTRACT_SOURCE := $(or $(PLATFORM_DIR),$(FLOW_HOME)/platforms/$(PLATFORM))/lef
-ABSTRACT_DIR    := $(or $(WORK_HOME),.)/abstracts
-
-ifeq ($(MACRO_ABSTRACT),fixed)
-ABSTRACT_STATUS := $(shell mkdir -p $(ABSTRACT_DIR) && \
-  $(foreach m,$(FIXED_ABSTRACTS),python3 $(LAYOUT_DIR)/macro_abstract.py \
-    $(ABSTRACT_SOURCE)/$(m).lef $(ABSTRACT_DIR)/$(m).lef &&) echo ok)
-ifneq ($(ABSTRACT_STATUS),ok)
-$(error the register-file abstracts could not be written to $(ABSTRACT_DIR))
-endif
-macro_lef = $(if $(filter $(1),$(FIXED_ABSTRACTS)),$(ABSTRACT_DIR),$(PLATFORM_DIR)/lef)/$(1).lef
-else
-macro_lef = $(PLATFORM_DIR)/lef/$(1).lef
-endif
-
-export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(call macro_lef,$(m)))
+export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
 # The macros have one Liberty file, read at both corners.
