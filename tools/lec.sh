@@ -27,7 +27,6 @@ libs=(
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/fakeregfile_32x46.lib"
   "$lib_dir/fakeregfile_64x64.lib"
-  "$lib_dir/fakeregfile_128x64.lib"
 )
 for lib in "${libs[@]}"; do
   if [ ! -f "$lib" ]; then

@@ -7,7 +7,7 @@ SIM_CMD  := poppy sim
 
 # The register-file macros are library cells, so their simulation models
 # only declare them here, unjudged, and the cells stay black boxes.
-MACRO_CELLS  := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_CELLS  := fakeregfile_32x46 fakeregfile_64x64
 MACRO_MODELS := $(shell cat rtl/models/mtsu_models.f)
 
 # synthesis elaboration check of the default build
