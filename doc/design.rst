@@ -2028,19 +2028,24 @@ The following table gives the results of ``make synth-units`` for the unit
 alone, for ASAP7 at the slow corner and a 1.739 ns clock, with ideal clocks
 and wire loads by fan-out.
 
-========================================= ==================
-Quantity                                  Value
-========================================= ==================
-Cells                                     12,233
-Area, including two 128x64 register files 2,746 µm²
-Worst setup slack, all paths              +64 ps
-Worst setup slack, register to register   +84 ps
-Worst setup slack, layout estimate        +110 ps
-Worst hold slack, fast corner             +3 ps
-========================================= ==================
+============================================ ==================
+Quantity                                     Value
+============================================ ==================
+Cells                                        12,369
+Area, including six register files           2,996 µm²
+Worst setup slack, all paths                 -20 ps
+Worst setup slack, register to register      -20 ps
+Worst setup slack, layout estimate           +39 ps
+Worst hold slack, fast corner                +15 ps
+============================================ ==================
+
+The six register files are the four 32x46 tiles of the histogram and the
+two 64x64 tiles of the table. The worst path runs in the converter
+(``state_q`` to ``above_q``), not through a RAM.
 
 ``pps_in`` is asynchronous and enters only the two synchronizer wrappers, so
-the constraints give it a false path. Layout has not been run.
+the constraints give it a false path. The layout of the unit alone is given
+in the sign-off document, section 3.1.
 
 4.10.11 Unit test
 ~~~~~~~~~~~~~~~~~
@@ -2388,3 +2393,52 @@ Register to register          +148 ps
 Setup slack, layout estimate  +69 ps
 Worst hold slack (fast)       +31 ps
 ============================= ===============
+
+4.12 RAM wrapper
+----------------
+
+Every array of the block is an ``mtsu_ram_1r1w``, with one write port and
+one read port on the core clock. Read data is registered and valid in the
+cycle after ``re``. A read of the word written in the same cycle returns
+undefined data, because the macro library does not give that case.
+
+An array of 4,096 bits or less is built from flops. A larger one is tiled
+from the platform's 1R1W register files ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` through ``mtsu_ram_tile``, with rows in depth and
+columns in width. The wrapper takes the macro that gives the smaller total
+area, and counts with each macro the 2 µm placement halo on its pin edge,
+so a few 64x64 macros are preferred to many 32x46 macros of the same bits.
+The upper address bits select the row to write, and every row takes the
+whole write word. The row of the last read is held one-hot, so read data
+pass an AND-OR of the rows behind the macros with no decode in the path.
+The write mask is tied high.
+
+``fakeregfile_128x64`` is not used. Its platform abstract draws the M4
+supply rails 24 nm from the signal pins, closer than the M4 spacing rules
+allow, and no layout that held it routed without violations (sign-off
+document, section 3.2). Two 64x64 tiles hold the same bits.
+
+The following table gives the tiling of each array over the range of the
+build parameters, as rows by columns.
+
+===================== ====== ====== ===================== ==========
+Array                 Width  Depth  Macro                 Tiles
+===================== ====== ====== ===================== ==========
+Deskew bank, D = 16   99     120    ``fakeregfile_64x64`` 2 x 2
+Deskew bank, D = 64   99     360    ``fakeregfile_64x64`` 6 x 2
+Deskew bank, D = 100  99     540    ``fakeregfile_64x64`` 9 x 2
+Deskew bank, D = 128  99     680    ``fakeregfile_64x64`` 11 x 2
+Frame buffer          264    256    ``fakeregfile_64x64`` 4 x 5
+Frame buffer          264    512    ``fakeregfile_64x64`` 8 x 5
+Frame buffer          264    1024   ``fakeregfile_64x64`` 16 x 5
+End record queue      50     64     flops                 -
+End record queue      50     256    ``fakeregfile_64x64`` 4 x 1
+Descriptor queue      146    64     ``fakeregfile_64x64`` 1 x 3
+Descriptor queue      146    256    ``fakeregfile_64x64`` 4 x 3
+TDC histogram         34     128    ``fakeregfile_32x46`` 4 x 1
+TDC table             64     128    ``fakeregfile_64x64`` 2 x 1
+===================== ====== ====== ===================== ==========
+
+The default build holds 214 macros (104 per port and 6 in the reference
+capture unit), and the reduced build of the layout (one port, deskew depth
+16) holds 78.

@@ -28,10 +28,9 @@ Core clock ``clk``        1739 ps (575 MHz)
 Lane clocks               2482 ps (402.83 MHz), one per lane clock bit
 Port delays               -max half and -min a fifth of the period, on every
                           port but the clocks, resets and ``pps_in``
-Macros                    ``fakeregfile_32x46``, ``_64x64``, ``_128x64`` by
-                          LEF and Liberty, one Liberty file at both corners,
-                          ``_128x64`` with its supply rails moved off its
-                          pins (section 3.2)
+Macros                    ``fakeregfile_32x46`` and ``_64x64`` by the
+                          platform's own LEF and Liberty files, unmodified,
+                          one Liberty file at both corners (section 3.2)
 Macro halo                2 um by 2 um
 Core utilization          45 %
 Placement density         0.60
@@ -107,9 +106,9 @@ the edges of the register-file macros (for example at x = 141.17 um to
 141.23 um, the left edge of a ``fakeregfile_128x64`` placed at
 x = 141.183 um). Of the 7,764 violations of its last report, 7,653 lie
 within 0.12 um of the pin edge of a macro, 7,094 of them on M4. This is the
-fault of the platform abstract that section 3.2 describes. The default build
-was not laid out again with the corrected abstract, so its routing is still
-unproven.
+fault of the ``fakeregfile_128x64`` abstract that section 3.2 describes. The
+RAM wrapper no longer uses that macro, and the default build has not been
+laid out since, so its routing is still unproven.
 
 2.3 Run Time
 ------------
@@ -155,33 +154,24 @@ Hold, fast corner (ps)          +3               +3
 2.5 Reduced Build
 -----------------
 
-The reduced build (one port, deskew depth 16) was synthesized from the RTL
-that held the servo update grid and the PPS output across steps, before the
-last timing changes of section 3.1, and laid out with the corrected abstract of section 3.2. It
-holds every unit and the top level, with one port instead of two. The
-following table gives its figures, as ``make synth-reduced`` and
-``make pnr-reduced`` measured them. The slacks are the worst of each corner
-on the extracted layout.
+The reduced build (one port, deskew depth 16) holds every unit and the top
+level, with one port instead of two, and its RAMs on 74
+``fakeregfile_64x64`` and 4 ``fakeregfile_32x46`` macros. It was synthesized
+with ``make synth-reduced`` (206,431 cells, 51,999 um2, setup -189 ps with
+ideal clocks and +1 ps by the layout estimate, hold +12 ps) and laid out with
+``make pnr-reduced`` on four cores. The first run was ended by the
+machine's out-of-memory killer while it wrote the global route, after
+placement and the clock tree had passed, and the flow was taken up again
+from the clock tree result with the same settings. Global routing left 217
+tracks of overflow on 195 edges, nearly all on M6 between macros (the
+macro placer warned of about 11 wires too many between macros).
 
-=============================== ===============================================
-Figure                          Value
-=============================== ===============================================
-Netlist cells                   205,121 (``make synth-reduced``), 44,865 um2
-Layout cells                    227,055 and 38 register-file macros
-Cell area                       36,245 um2 (macros 10,674 um2)
-Die                             318.52 um by 318.52 um, utilization 46.9 %
-Routed nets                     233,429 of 233,429
-Router DRC violations           0 (13,179 after the first round, 0 after
-                                the seventh)
-Ports with both delays          817 of 817 (11 clock or false-path inputs)
-WC setup / hold (ps)            +148.4 / +31.1, total negative slack 0
-BC setup / hold (ps)            +556.1 / +6.5, total negative slack 0
-Wall time                       18.8 min on four cores (clock tree 5.9 min,
-                                detailed route 1.3 min)
-=============================== ===============================================
-
-The reduced build meets every layout figure of sign-off. The default build
-has about 1.8 times its cells and 106 macros, and was not laid out again.
+Detailed routing and the final reports of this layout had not finished when
+these figures were taken, so its routed nets, router DRC violations and
+routed setup and hold slack, and the equivalence of its routed netlist, are
+not yet shown. The earlier reduced layout that met every figure read a
+modified copy of the ``fakeregfile_128x64`` abstract, and its figures are
+withdrawn.
 
 2.6 Synthesis of This Revision
 ------------------------------
@@ -252,74 +242,64 @@ Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC s
 ``mtsu_tod``           14,675      47.6   15171/15171   0     +191/+52      +698/+21      4.4
 ``mtsu_frame_out``     33,560 + 28 46.9   35078/35078   0     +407/+68      +626/+12      8.1
 ``mtsu_regs``          27,432      51.5   30518/30518   0     +108/+72      +483/+31      2.9
-``mtsu_ref_capture``   14,067 + 2  47.6   14991/14991   0     +241/+57      +631/+14      3.8
+``mtsu_ref_capture``   14,605 + 6  47.6   15630/15630   0     +248/+54      +634/+6       48.9
 ``mtsu_servo``         10,270      48.8   11220/11220   0     +290/+58      +627/+25      11.2
 ====================== =========== ====== ============= ===== ============= ============= =====
 
 Every unit routed with no DRC violation and met setup and hold at both
 corners. The three units with register-file macros (reference capture, frame
-output and deskew) were routed with the corrected abstract of section 3.2, on
-netlists synthesized again from the RTL that held the servo update grid and
-the PPS output across steps. The other units keep their earlier layouts,
-whose servo and time-of-day counter predate both. None of these layouts
-holds the last timing changes of the time-of-day counter, PPS output, stamp
-mapping, lane tracker, frame writer, servo and reference capture.
+output and deskew) were synthesized again (``make synth-units``) and laid out
+on the platform's own register-file views (section 3.2), with their RAMs
+tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``. The frame output was not laid out again in time, so its row
+is that of the earlier layout on a modified abstract and is not a valid
+figure. The
+other units keep their earlier layouts, whose servo and time-of-day counter
+predate the servo update grid and the PPS output across steps, and which
+hold none of the last timing changes of the time-of-day counter, PPS output,
+stamp mapping, lane tracker, frame writer and servo.
 
 The register block alone has 4,783 ports, more than every second track of its
 die edge can take, so its pins may use every track (``PLACE_PINS_ARGS``). That
 setting applies to that unit only.
 
-3.2 Routing at the Register-File Macros
----------------------------------------
+3.2 Register-File Abstracts
+---------------------------
 
-With the platform abstract, the units that contain ``fakeregfile_128x64``
-(the only macro that synthesis used) did not route clean. Of the 583 faults
-of the reference capture unit, 582 lay on M4 between a wire on a macro signal
-pin and a supply rail of the same macro, 28 nm to 48 nm inside the pin edge,
-and one was a V4 cut spacing fault at the same pins. The
-abstract draws its 210 signal pins as 24 nm squares on M4 at the pin edge,
-and its VDD and VSS rails on M4 from 48 nm inside that edge. The gap of 24 nm
-is less than the M4 corner spacing (40 nm), and a via on the pin takes M4 to
-28 nm from the edge, within 20 nm of a rail. Of the 210 pins, 105 lie within
-40 nm of a rail across the pin direction, so no route to them is free of a
-fault, whatever the placement or supply grid. In ``fakeregfile_32x46`` and
-``fakeregfile_64x64`` the rails start 96 nm from the pin edge.
+Every layout reads the platform's own LEF and Liberty files of
+``fakeregfile_32x46`` and ``fakeregfile_64x64``, unmodified. The RAM
+wrapper tiles deep arrays from these two and does not use
+``fakeregfile_128x64`` (design document, section 4.12), because no layout
+that held that macro routed clean on its platform abstract.
 
-The other likely causes were checked on the same layout and ruled out. The
+That abstract draws its 210 signal pins as 24 nm squares on M4 at the pin
+edge, and its VDD and VSS rails on M4 from 48 nm inside that edge. The gap of
+24 nm is less than the M4 corner spacing (40 nm), and a via on the pin takes
+M4 to 28 nm from the edge, within 20 nm of a rail. Of the 210 pins, 105 lie
+within 40 nm of a rail across the pin direction, so no route to them is free
+of a fault, whatever the placement or supply grid. In ``fakeregfile_32x46``
+and ``fakeregfile_64x64`` the rails start 96 nm from the pin edge.
+
+The other likely causes were checked on the same layouts and ruled out. The
 macro placement puts the centre of every pin on an M4 track. The supply grid
 of the core has no M4 (rails on M1 and M2, straps on M5 and M6) and keeps a
 2 um halo round each macro, so none of the faulting shapes belongs to it. The
-pins are on M4 only, so routing layer limits cannot change their access. A
-different supply grid and layer limits were therefore not tried.
+pins are on M4 only, so routing layer limits cannot change their access.
 
-The layout reads a copy of the ``fakeregfile_128x64`` abstract whose rails
-start and end 96 nm from the macro edges, as in the two smaller register
-files (``syn/layout/macro_abstract.py``, selected by ``MACRO_ABSTRACT`` in
-``syn/layout/config.mk``). Nothing else of the abstract changes. The macro
-has no layout of its own (its GDS cell is empty), so the abstract is its only
-physical view. The rails of a real register file must keep at least this
-distance from its pins. The following table gives each attempt, as
-``make pnr-layout`` and ``make pnr-report`` measured it. The reference
-capture netlist was the same in all three of its runs.
+The following table gives the layouts of earlier revisions whose RAMs were
+built from ``fakeregfile_128x64`` on its platform abstract, as
+``make pnr-layout`` and ``make pnr-report`` measured them. The halo is the
+value of ``MACRO_PLACE_HALO``.
 
-==================== ========== ========= ====== ==============================
-Unit                 Abstract   Halo (um) DRC    Detailed route
-==================== ========== ========= ====== ==============================
-``mtsu_ref_capture`` platform   2         583    ended, run of 12.1 min
-``mtsu_ref_capture`` platform   6         287    7 rounds, no convergence
-``mtsu_ref_capture`` corrected  2         0      18 s, run of 3.8 min
-``mtsu_frame_out``   platform   2         5,391  4 rounds, no convergence
-``mtsu_frame_out``   corrected  2         0      6 rounds in 51 s
-``mtsu_deskew``      platform   2         1,881  stopped at round 16
-``mtsu_deskew``      corrected  2         0      6 rounds in 68 s
-==================== ========== ========= ====== ==============================
+==================== ========= ====== ==============================
+Unit                 Halo (um) DRC    Detailed route
+==================== ========= ====== ==============================
+``mtsu_ref_capture`` 2         583    ended, run of 12.1 min
+``mtsu_ref_capture`` 6         287    7 rounds, no convergence
+``mtsu_frame_out``   2         5,391  4 rounds, no convergence
+``mtsu_deskew``      2         1,881  stopped at round 16
+==================== ========= ====== ==============================
 
-The halo is the value of ``MACRO_PLACE_HALO``. The macro placer applies it on
-the pin edge of each macro and keeps 0.135 um on the other three. With the
-platform abstract, the wider halo halved the faults but left them at the pins
-next to a rail. With the corrected abstract, the frame output fell from 2,260
-faults after the first round to 0 after the sixth, and the deskew unit from
-2,803 to 0.
+The wider halo halved the faults but left them at the pins next to a rail.
 
 4. Equivalence Check
 ====================
@@ -343,7 +323,7 @@ Netlist                    Cells        Wall (s)   Result
 ========================== ============ ========== ============================
 ``mtsu_build``, synthesis  363,357      1,500      undecided (budget)
 ``mtsu_build``, routed     -            -          not run (no routed netlist)
-``mtsu_build``, reduced    227,055      167        equivalent
+``mtsu_build``, reduced    -            -          not run (not yet routed)
 ``mtsu_lane_rx``           9,008        16         equivalent
 ``mtsu_marker_lock``       3,429        14         equivalent
 ``mtsu_marker_round``      57           7          equivalent
@@ -354,15 +334,16 @@ Netlist                    Cells        Wall (s)   Result
 ``mtsu_tod``               14,675       12         equivalent
 ``mtsu_frame_out``         33,560       74         equivalent
 ``mtsu_regs``              27,432       61         equivalent
-``mtsu_ref_capture``       14,067       31         equivalent
+``mtsu_ref_capture``       14,605       76         equivalent
 ``mtsu_servo``             10,270       55         equivalent
 ``mtsu_deskew``, synthesis 31,304       88         equivalent
 ========================== ============ ========== ============================
 
 The reduced build (section 2.5) was checked by ``make pnr-reduced`` with a
 600 s budget, against its source with the same top parameters. The rows of
-the three units with macros are their routed netlists of section 3.2. The synthesized deskew netlist of the last row is that of the
-earlier RTL.
+the three units with macros are their routed netlists of section 3.1, on
+the platform's register-file views. The synthesized deskew netlist of the
+last row is that of the earlier RTL.
 
 5. Not Run and Misses
 =====================
@@ -383,26 +364,19 @@ Layout of the fixed RTL            Not run for the default build. The
                                    section 2.5 are on the fixed RTL.
 Routing of the default build       Missed. Detailed routing stopped at the
                                    sixth iteration with 7,764 violations
-                                   (section 2.2), with the platform abstract
-                                   of ``fakeregfile_128x64``. It was not
-                                   laid out again with the corrected one.
-Routing with the platform abstract Missed. With the platform abstract of
-                                   ``fakeregfile_128x64`` no unit that
-                                   contains it routes clean (287 violations
-                                   at best for reference capture), because
-                                   its supply rails sit 24 nm from its pins
-                                   (section 3.2). Every unit routes clean
-                                   with the corrected abstract, and that is
-                                   the layout that the figures describe.
+                                   (section 2.2), on RAMs of
+                                   ``fakeregfile_128x64``, whose abstract
+                                   cannot be routed (section 3.2). It was
+                                   not laid out again since the RAMs moved
+                                   to the 64x64 and 32x46 register files.
 Timing of the routed default build Not measured. Figures exist up to the
                                    repair of the global route only.
-Reduced build                      Met with the corrected abstract. Routed
-                                   with no violation, setup and hold met at
-                                   both corners (section 2.5), and the
-                                   routed netlist proven equivalent
-                                   (section 4). It stands in for the
-                                   default build only at one port and
-                                   deskew depth 16.
+Reduced build                      Not shown on the platform's views. Placement,
+                                   clock tree and global routing passed,
+                                   and detailed routing had not finished
+                                   (section 2.5). The earlier routed figures
+                                   read a modified abstract and are
+                                   withdrawn.
 Equivalence of the default build   Undecided. The synthesized netlist against
                                    its source ran out of its 1,500 s budget
                                    (exit 2), and no routed netlist exists.

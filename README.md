@@ -86,30 +86,31 @@ requirements. The full tables are in `doc/verification.rst`,
 | CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 8 cores: passed in 34 min 50 s (an earlier revision, with the stages side by side); 2 cores: a run of this revision was started on 2026-12-21 and its time is not entered yet; the CPU time of each stage and build is in the verification document, section 8 | `.ci/run` |
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 369,543 cells, 89,936 um2 with 106 macros; setup -71 ps with ideal clocks (69 endpoints below zero), +7 ps by the layout estimate, hold +3 ps; Gray-coded crossings timed and met (+1,552 ps setup, +31 ps hold) | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass, control outputs known from the second clock edge in reset (netlist of an earlier revision, before the servo grid, the PPS output across steps and the last timing changes) | `make gls` |
-| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC | every net routed, no DRC violation, no negative slack | 233,429 of 233,429 nets routed, 0 violations, WC setup +148 ps and hold +31 ps, BC setup +556 ps and hold +7 ps, with a corrected register-file abstract (RTL before the last timing changes) | `make pnr-reduced` |
-| Layout of every unit alone, same settings | as above | 12 of 12 units routed with 0 violations and no negative slack at WC and BC, the three with register files on the corrected abstract (RTL of earlier revisions) | `make pnr` |
-| Equivalence of the routed netlists | proved | reduced build and all 12 units equivalent; the whole default build undecided | `make lec`, `make pnr-reduced` |
+| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | not shown: placement, clock tree and global routing passed with 78 register-file macros (217 tracks of global overflow on M6 between macros), and detailed routing had not finished (RTL and constraints of this change before the frame output invariants, which add assertions only); the earlier clean figures read a modified abstract and are withdrawn | `make pnr-reduced` |
+| Layout of every unit alone, same settings | as above | reference capture laid out again on the platform's views (same RTL): 15,630 of 15,630 nets routed, 0 violations, WC setup +248 ps and hold +54 ps, BC setup +634 ps and hold +6 ps; the other 11 units routed with 0 violations and no negative slack on earlier revisions, the frame output and deskew units on a modified abstract, so their figures are withdrawn | `make pnr` |
+| Equivalence of the routed netlists | proved | reference capture equivalent on its new layout (76 s); the other 11 units on their earlier layouts; the reduced build not yet checked on its new layout; the whole default build undecided | `make lec`, `make pnr-reduced` |
 
-The default build was placed and routed whole once with the platform's
-register-file abstract. Setup and hold were met at both corners after
-global routing, but detailed routing did not converge (7,764 violations at
-the register-file pins). The cause is the abstract (section 3.2 of the
-sign-off document), and the layout was not repeated with the corrected one.
-The block is therefore not signed off, and this tree is not a release.
+The default build was placed and routed whole once, on an earlier revision
+whose RAMs used `fakeregfile_128x64`. Setup and hold were met at both
+corners after global routing, but detailed routing did not converge (7,764
+violations at the register-file pins), which the platform abstract of that
+macro causes (section 3.2 of the sign-off document). The RAMs now use the
+64x64 and 32x46 register files, and the default build has not been laid out
+since. The block is therefore not signed off, and this tree is not a release.
 
 ## Known issues
 
 Each line gives an issue and its reason.
 
-- Synthesis of the whole default build misses 575 MHz at the slow corner with ideal clocks after two rounds of fixes in this change: -71 ps on the PPS output's step search (`moved_q` to `part_q`), -46 ps on the stamp calculator's deskew offset minimum, -29 ps in the register block's marker register, and under 8 ps in the servo adders and PPS validation, 69 endpoints in all, while the layout estimate meets (+7 ps) (`make synth`). Its figures move by up to about 100 ps from run to run on the same RTL. The routed reduced build, whose repair resizes such paths, meets at both corners (on an earlier revision).
-- The default build has not been placed and routed with the corrected register-file abstract, so its routing, its routed timing and the equivalence of its routed netlist are not shown. The equivalence check of its synthesized netlist was undecided after 1,500 s.
-- The layouts read a corrected abstract of `fakeregfile_128x64` whose supply rails end 96 nm from the signal pins, as in the two smaller register files. With the platform's abstract the rails sit 24 nm from the pins and no layout that holds this macro routes clean (287 violations at best). A real macro's abstract must be checked for the same fault.
+- Synthesis of the whole default build misses 575 MHz at the slow corner with ideal clocks after two rounds of fixes in this change: -71 ps on the PPS output's step search (`moved_q` to `part_q`), -46 ps on the stamp calculator's deskew offset minimum, -29 ps in the register block's marker register, and under 8 ps in the servo adders and PPS validation, 69 endpoints in all, while the layout estimate meets (+7 ps) (`make synth`). Its figures move by up to about 100 ps from run to run on the same RTL. The routed reduced build, whose repair resizes such paths, met at both corners on an earlier revision, on a modified register-file abstract whose figures are withdrawn.
+- The default build has not been placed and routed since its RAMs moved to the 64x64 and 32x46 register files, so its routing, its routed timing and the equivalence of its routed netlist are not shown. The equivalence check of its synthesized netlist was undecided after 1,500 s.
+- `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38) and raises its macro area from 10,674 um2 to about 17,300 um2 by the macros' library areas. A real macro's abstract must be checked for the same fault.
 - The layout, equivalence and gate-level figures were measured on earlier revisions of this change. The servo grid, the PPS output across steps and the last timing changes in the time-of-day counter, PPS output, stamp mapping, lane tracker, frame writer, servo and reference capture came after some or all of them (the sign-off and gate-level documents say which).
 - A software step in the handshake cycle of a sample does not cancel a step that the update of that sample decides, so the offset is corrected twice (design review 4.8, `servo_step_at_sample` fails).
 - Samples captured between a software step request and its landing carry the old offset and are used as the first sample after the step. With SERVO_STEP_COUNT of 1 such a sample can cause a second step.
 - The frame output proof is bounded at 17 cycles from reset. Delivery in order of a frame that follows the one tracked is reached only in the simulator run of the same properties. Its unbounded form is not closed: k-induction fails its step from an unreachable state, because the content of the frame stores has no invariants yet (formal proofs, section 5).
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
-- The Gray-coded crossings are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`. The storage paths of the lane FIFOs stay false, which relies on the write pointer crossing after the data.
+- The Gray-coded crossings and the storage paths of the lane FIFOs are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`.
 - The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
 - CI may miss its two-core target. Before this change a two-core run had not finished after 80 minutes. The stages now run one after another with the longest chains first and six of the eight top-level models at -O0, but no two-core run of this revision had ended when this was written, and the eight-core time of the new order was not measured either. Each top-level build still costs 5 to 11 CPU minutes, nearly all of it the C++ compiler on the testbench's initial block, which Verilator emits as one coroutine of about 220,000 lines.
 - The frame check sequence is not checked. A lane slip between two markers delivers frames without `err` until the slipped lane's next marker position, as the interface specification, section 1, states.
