@@ -235,7 +235,7 @@ Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC s
 ``mtsu_lane_rx``       9,008       47.5   8977/8977     0     +554/+47      +727/+20      6.0
 ``mtsu_marker_lock``   3,429       52.8   4022/4022     0     +358/+45      +618/+18      4.2
 ``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      4.3
-``mtsu_deskew``        37,078 + 24 47.1   38654/38654   0     +406/+57      +622/+8       8.4
+``mtsu_deskew``        41,223 + 48 47.1   43919/43919   0     +454/+62      +643/+14      53.3
 ``mtsu_pcs_decode``    7,196       49.7   7538/7538     0     +458/+54      +684/+23      6.0
 ``mtsu_lane_tracker``  7,801       47.3   8779/8779     0     +286/+56      +607/+23      4.2
 ``mtsu_stamp``         23,231      48.5   24985/24985   0     +270/+38      +677/+13      5.1
@@ -250,8 +250,11 @@ Every unit routed with no DRC violation and met setup and hold at both
 corners. The three units with register-file macros (reference capture, frame
 output and deskew) were synthesized again (``make synth-units``) and laid out
 on the platform's own register-file views (section 3.2), with their RAMs
-tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``. The frame output was not laid out again in time, so its row
-is that of the earlier layout on a modified abstract and is not a valid
+tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``. The deskew layout was taken up again for its last stages after
+a stop that a change of the settings file in mid-run caused. The wall times
+of these two layouts are long because the machine was loaded far beyond its
+cores and memory. The frame output was not laid out again in time, so its
+row is that of the earlier layout on a modified abstract and is not a valid
 figure. The
 other units keep their earlier layouts, whose servo and time-of-day counter
 predate the servo update grid and the PPS output across steps, and which
@@ -327,7 +330,7 @@ Netlist                    Cells        Wall (s)   Result
 ``mtsu_lane_rx``           9,008        16         equivalent
 ``mtsu_marker_lock``       3,429        14         equivalent
 ``mtsu_marker_round``      57           7          equivalent
-``mtsu_deskew``            37,078       65         equivalent
+``mtsu_deskew``            41,223       73         equivalent
 ``mtsu_pcs_decode``        7,196        23         equivalent
 ``mtsu_lane_tracker``      7,801        21         equivalent
 ``mtsu_stamp``             23,231       22         equivalent
