@@ -166,12 +166,31 @@ from the clock tree result with the same settings. Global routing left 217
 tracks of overflow on 195 edges, nearly all on M6 between macros (the
 macro placer warned of about 11 wires too many between macros).
 
-Detailed routing and the final reports of this layout had not finished when
-these figures were taken, so its routed nets, router DRC violations and
-routed setup and hold slack, and the equivalence of its routed netlist, are
-not yet shown. The earlier reduced layout that met every figure read a
-modified copy of the ``fakeregfile_128x64`` abstract, and its figures are
-withdrawn.
+The following table gives its figures, as ``make synth-reduced`` and
+``make pnr-reduced`` measured them. The slacks are the worst of each corner
+on the extracted layout.
+
+=============================== ===============================================
+Figure                          Value
+=============================== ===============================================
+Layout cells                    234,737 and 78 register-file macros
+Cell area                       36,980 um2 (macros 17,731 um2)
+Die                             343.34 um by 343.34 um, utilization 47.0 %
+Routed nets                     242,269 of 242,269
+Router DRC violations           0 (13,803 after the first round)
+Ports with both delays          817 of 817 (11 clock or false-path inputs)
+WC setup / hold (ps)            +165.9 / +26.2, total negative slack 0
+BC setup / hold (ps)            +521.6 / +7.2, total negative slack 0
+Wall time                       140 min in all on a machine loaded far
+                                beyond its cores and memory (detailed route
+                                4.5 min)
+=============================== ===============================================
+
+The reduced build meets every layout figure of sign-off on the platform's
+own register-file views. The earlier reduced layout read a modified copy of
+the ``fakeregfile_128x64`` abstract, and its figures are withdrawn. The
+default build has about 1.8 times its cells and 214 macros, and was not laid
+out again.
 
 2.6 Synthesis of This Revision
 ------------------------------
@@ -374,12 +393,12 @@ Routing of the default build       Missed. Detailed routing stopped at the
                                    to the 64x64 and 32x46 register files.
 Timing of the routed default build Not measured. Figures exist up to the
                                    repair of the global route only.
-Reduced build                      Not shown on the platform's views. Placement,
-                                   clock tree and global routing passed,
-                                   and detailed routing had not finished
-                                   (section 2.5). The earlier routed figures
-                                   read a modified abstract and are
-                                   withdrawn.
+Reduced build                      Met on the platform's register-file
+                                   views. Routed with no violation, setup
+                                   and hold met at both corners
+                                   (section 2.5). It stands in for the
+                                   default build only at one port and
+                                   deskew depth 16.
 Equivalence of the default build   Undecided. The synthesized netlist against
                                    its source ran out of its 1,500 s budget
                                    (exit 2), and no routed netlist exists.

@@ -86,7 +86,7 @@ requirements. The full tables are in `doc/verification.rst`,
 | CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 8 cores: passed in 34 min 50 s (an earlier revision, with the stages side by side); 2 cores: a run of this revision was started on 2026-12-21 and its time is not entered yet; the CPU time of each stage and build is in the verification document, section 8 | `.ci/run` |
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 369,543 cells, 89,936 um2 with 106 macros; setup -71 ps with ideal clocks (69 endpoints below zero), +7 ps by the layout estimate, hold +3 ps; Gray-coded crossings timed and met (+1,552 ps setup, +31 ps hold) | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass, control outputs known from the second clock edge in reset (netlist of an earlier revision, before the servo grid, the PPS output across steps and the last timing changes) | `make gls` |
-| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | not shown: placement, clock tree and global routing passed with 78 register-file macros (217 tracks of global overflow on M6 between macros), and detailed routing had not finished (RTL and constraints of this change before the frame output invariants, which add assertions only); the earlier clean figures read a modified abstract and are withdrawn | `make pnr-reduced` |
+| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 242,269 of 242,269 nets routed, 0 violations, WC setup +166 ps and hold +26 ps, BC setup +522 ps and hold +7 ps, 78 register-file macros (RTL and constraints of this change before the frame output invariants, which add assertions only); the earlier clean figures read a modified abstract and are withdrawn | `make pnr-reduced` |
 | Layout of every unit alone, same settings | as above | reference capture laid out again on the platform's views (same RTL): 15,630 of 15,630 nets routed, 0 violations, WC setup +248 ps and hold +54 ps, BC setup +634 ps and hold +6 ps; deskew likewise: 43,919 of 43,919 nets, 0 violations, WC +454 ps and +62 ps, BC +643 ps and +14 ps; the other 10 units routed with 0 violations and no negative slack on earlier revisions, the frame output on a modified abstract, so its figure is withdrawn | `make pnr` |
 | Equivalence of the routed netlists | proved | reference capture and deskew equivalent on their new layouts (76 s and 73 s); the other 10 units on their earlier layouts; the reduced build not yet checked on its new layout; the whole default build undecided | `make lec`, `make pnr-reduced` |
 
@@ -102,9 +102,9 @@ since. The block is therefore not signed off, and this tree is not a release.
 
 Each line gives an issue and its reason.
 
-- Synthesis of the whole default build misses 575 MHz at the slow corner with ideal clocks after two rounds of fixes in this change: -71 ps on the PPS output's step search (`moved_q` to `part_q`), -46 ps on the stamp calculator's deskew offset minimum, -29 ps in the register block's marker register, and under 8 ps in the servo adders and PPS validation, 69 endpoints in all, while the layout estimate meets (+7 ps) (`make synth`). Its figures move by up to about 100 ps from run to run on the same RTL. The routed reduced build, whose repair resizes such paths, met at both corners on an earlier revision, on a modified register-file abstract whose figures are withdrawn.
+- Synthesis of the whole default build misses 575 MHz at the slow corner with ideal clocks after two rounds of fixes in this change: -71 ps on the PPS output's step search (`moved_q` to `part_q`), -46 ps on the stamp calculator's deskew offset minimum, -29 ps in the register block's marker register, and under 8 ps in the servo adders and PPS validation, 69 endpoints in all, while the layout estimate meets (+7 ps) (`make synth`). Its figures move by up to about 100 ps from run to run on the same RTL. The routed reduced build, whose repair resizes such paths, meets at both corners.
 - The default build has not been placed and routed since its RAMs moved to the 64x64 and 32x46 register files, so its routing, its routed timing and the equivalence of its routed netlist are not shown. The equivalence check of its synthesized netlist was undecided after 1,500 s.
-- `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38) and raises its macro area from 10,674 um2 to about 17,300 um2 by the macros' library areas. A real macro's abstract must be checked for the same fault.
+- `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38) and raises its macro area from 10,674 um2 to 17,731 um2 (`make pnr-reduced`). A real macro's abstract must be checked for the same fault.
 - The layout, equivalence and gate-level figures were measured on earlier revisions of this change. The servo grid, the PPS output across steps and the last timing changes in the time-of-day counter, PPS output, stamp mapping, lane tracker, frame writer, servo and reference capture came after some or all of them (the sign-off and gate-level documents say which).
 - A software step in the handshake cycle of a sample does not cancel a step that the update of that sample decides, so the offset is corrected twice (design review 4.8, `servo_step_at_sample` fails).
 - Samples captured between a software step request and its landing carry the old offset and are used as the first sample after the step. With SERVO_STEP_COUNT of 1 such a sample can cause a second step.
