@@ -259,7 +259,7 @@ Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC s
 ``mtsu_lane_tracker``  7,801       47.3   8779/8779     0     +286/+56      +607/+23      4.2
 ``mtsu_stamp``         23,231      48.5   24985/24985   0     +270/+38      +677/+13      5.1
 ``mtsu_tod``           14,675      47.6   15171/15171   0     +191/+52      +698/+21      4.4
-``mtsu_frame_out``     33,560 + 28 46.9   35078/35078   0     +407/+68      +626/+12      8.1
+``mtsu_frame_out``     36,194 + 56 46.6   39135/39135   0     +422/+75      +630/+12      9.9
 ``mtsu_regs``          27,432      51.5   30518/30518   0     +108/+72      +483/+31      2.9
 ``mtsu_ref_capture``   14,605 + 6  47.6   15630/15630   0     +248/+54      +634/+6       48.9
 ``mtsu_servo``         10,270      48.8   11220/11220   0     +290/+58      +627/+25      11.2
@@ -269,16 +269,15 @@ Every unit routed with no DRC violation and met setup and hold at both
 corners. The three units with register-file macros (reference capture, frame
 output and deskew) were synthesized again (``make synth-units``) and laid out
 on the platform's own register-file views (section 3.2), with their RAMs
-tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``. The deskew layout was taken up again for its last stages after
-a stop that a change of the settings file in mid-run caused. The wall times
-of these two layouts are long because the machine was loaded far beyond its
-cores and memory. The frame output was not laid out again in time, so its
-row is that of the earlier layout on a modified abstract and is not a valid
-figure. The
-other units keep their earlier layouts, whose servo and time-of-day counter
-predate the servo update grid and the PPS output across steps, and which
-hold none of the last timing changes of the time-of-day counter, PPS output,
-stamp mapping, lane tracker, frame writer and servo.
+tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``. The deskew
+layout stopped before its last stages when its settings file changed in
+mid-run, and those stages were then run from its routed result. The wall
+times of the reference capture and deskew layouts are long because the
+machine was loaded far beyond its cores and memory. The other units keep
+their earlier layouts, whose servo and time-of-day counter predate the servo
+update grid and the PPS output across steps, and which hold none of the last
+timing changes of the time-of-day counter, PPS output, stamp mapping, lane
+tracker, frame writer and servo.
 
 The register block alone has 4,783 ports, more than every second track of its
 die edge can take, so its pins may use every track (``PLACE_PINS_ARGS``). That
@@ -345,7 +344,7 @@ Netlist                    Cells        Wall (s)   Result
 ========================== ============ ========== ============================
 ``mtsu_build``, synthesis  363,357      1,500      undecided (budget)
 ``mtsu_build``, routed     -            -          not run (no routed netlist)
-``mtsu_build``, reduced    -            -          not run (not yet routed)
+``mtsu_build``, reduced    234,737      170        equivalent
 ``mtsu_lane_rx``           9,008        16         equivalent
 ``mtsu_marker_lock``       3,429        14         equivalent
 ``mtsu_marker_round``      57           7          equivalent
@@ -354,7 +353,7 @@ Netlist                    Cells        Wall (s)   Result
 ``mtsu_lane_tracker``      7,801        21         equivalent
 ``mtsu_stamp``             23,231       22         equivalent
 ``mtsu_tod``               14,675       12         equivalent
-``mtsu_frame_out``         33,560       74         equivalent
+``mtsu_frame_out``         36,194       26         equivalent
 ``mtsu_regs``              27,432       61         equivalent
 ``mtsu_ref_capture``       14,605       76         equivalent
 ``mtsu_servo``             10,270       55         equivalent

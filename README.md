@@ -87,8 +87,8 @@ requirements. The full tables are in `doc/verification.rst`,
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 369,543 cells, 89,936 um2 with 106 macros; setup -71 ps with ideal clocks (69 endpoints below zero), +7 ps by the layout estimate, hold +3 ps; Gray-coded crossings timed and met (+1,552 ps setup, +31 ps hold) | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass, control outputs known from the second clock edge in reset (netlist of an earlier revision, before the servo grid, the PPS output across steps and the last timing changes) | `make gls` |
 | Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 242,269 of 242,269 nets routed, 0 violations, WC setup +166 ps and hold +26 ps, BC setup +522 ps and hold +7 ps, 78 register-file macros (RTL and constraints of this change before the frame output invariants, which add assertions only); the earlier clean figures read a modified abstract and are withdrawn | `make pnr-reduced` |
-| Layout of every unit alone, same settings | as above | reference capture laid out again on the platform's views (same RTL): 15,630 of 15,630 nets routed, 0 violations, WC setup +248 ps and hold +54 ps, BC setup +634 ps and hold +6 ps; deskew likewise: 43,919 of 43,919 nets, 0 violations, WC +454 ps and +62 ps, BC +643 ps and +14 ps; the other 10 units routed with 0 violations and no negative slack on earlier revisions, the frame output on a modified abstract, so its figure is withdrawn | `make pnr` |
-| Equivalence of the routed netlists | proved | reference capture and deskew equivalent on their new layouts (76 s and 73 s); the other 10 units on their earlier layouts; the reduced build not yet checked on its new layout; the whole default build undecided | `make lec`, `make pnr-reduced` |
+| Layout of every unit alone, same settings | as above | reference capture laid out again on the platform's views (same RTL): 15,630 of 15,630 nets routed, 0 violations, WC setup +248 ps and hold +54 ps, BC setup +634 ps and hold +6 ps; deskew likewise: 43,919 of 43,919 nets, 0 violations, WC +454 ps and +62 ps, BC +643 ps and +14 ps; frame output likewise: 39,135 of 39,135 nets, 0 violations, WC +422 ps and +75 ps, BC +630 ps and +12 ps; the other 9 units routed with 0 violations and no negative slack on earlier revisions | `make pnr` |
+| Equivalence of the routed netlists | proved | reduced build (170 s), reference capture, deskew and frame output equivalent on their new layouts; the other 9 units on their earlier layouts; the whole default build undecided | `make lec`, `make pnr-reduced` |
 
 The default build was placed and routed whole once, on an earlier revision
 whose RAMs used `fakeregfile_128x64`. Setup and hold were met at both
