@@ -219,9 +219,8 @@ same way. The following table lists the cases found and their fixes.
      - ``make synth`` and ``make pnr`` timing reports
 
 The changes above were read again in the same way, which found the cases
-below. Each has a directed unit case. A row whose fix reads "None yet" is
-not fixed in this release of the RTL, and its case fails and is listed with
-the known failures.
+below. Each has a directed unit case and a top-level test, and every fix
+passes both in both simulators.
 
 .. list-table::
    :header-rows: 1
@@ -243,7 +242,7 @@ the known failures.
        search before the pipeline has filled uses the reset values as its
        sample, so every step lands 58 edges after its request and BUSY
        covers it.
-     - ``tod_second_step``
+     - ``tod_second_step``, ``step_after_reset``
    * - 4.6
      - A change of REF_PERIOD is used in the cycle in which it is written.
        The next tick is the last tick plus the new period, not a multiple
@@ -255,14 +254,15 @@ the known failures.
        a period change starts a search of its own that lands 58 edges later
        without a step. A change during a step waits for the first stepped
        sample.
-     - ``tod_period_change``, ``tod_period_change_step``
+     - ``tod_period_change``, ``tod_period_change_step``,
+       ``pps_period_change``
    * - 4.7
      - A change of PPS_WIDTH between a rise and the completion of its fall
        target gives a pulse of neither width.
      - low
      - Fixed. The width is taken once, with the tick, 13 cycles before the
        rise.
-     - ``tod_width_change``
+     - ``tod_width_change``, ``pps_width_change``, ``pps_step``
    * - 4.8
      - A software step in the handshake cycle of a sample does not cancel
        the step that the update of that sample decides, so the offset is
@@ -274,7 +274,7 @@ the known failures.
        sample taken in the cycle of the software step is stale (row 4.9)
        and decides nothing. A software step cancels every servo step decided
        from a sample taken before it lands.
-     - ``servo_step_at_sample``, ``servo_stale``
+     - ``servo_step_at_sample``, ``servo_stale``, ``servo_step_sweep``
    * - 4.9
      - Samples captured between a step request (software or servo) and its
        landing carry the old offset and were used as the first sample after
@@ -287,5 +287,6 @@ the known failures.
        or with a time base before it. Discarded samples restart only the
        holdover timer and are counted in SERVO_STALE_CNT (interface
        specification, section 8.7).
-     - ``servo_stale``
+     - ``servo_stale`` (unit case, and the top-level test at
+       SERVO_STEP_COUNT 1 and 2)
 
