@@ -84,12 +84,10 @@ list only when the whole list ran, so after a partial run the report fails.
 
 The following table gives the figures of the coverage report over the
 Verilator runs of ``make test`` in a CI run from a clean clone with
-``.ci/run`` (``make coverage-report``, after the exclusion ranges of the
-changed units were moved to their assertion sections). Of the 89 runs, 84
-passed (16 unit runs and 68 top-level runs) and count. The 5 directed unit
-cases of known faults failed as expected and are left out. The files of the
-reference capture unit and the servo are reported under Other, because the
-unit table of ``dv/coverage.py`` does not name them.
+``.ci/run`` (``make coverage-report``). All 97 runs passed (22 unit runs and
+75 top-level runs) and count. The files of the reference capture unit and
+the servo are reported under Other, because the unit table of
+``dv/coverage.py`` does not name them.
 
 ==================== ======= ======= ======= ======= ======= =======
 Unit                 Lines   Hit     %       Branch  Hit     %
@@ -99,14 +97,14 @@ Marker lock            164     163    99.4     187     185    98.9
 Deskew buffers         286     286   100.0     334     334   100.0
 Decoder                213     213   100.0     254     254   100.0
 Lane tracker           307     303    98.7     345     340    98.6
-Stamp calculator       458     456    99.6     518     516    99.6
-Time of day            520     516    99.2     582     577    99.1
+Stamp calculator       465     463    99.6     527     525    99.6
+Time of day            519     515    99.2     584     579    99.1
 Frame output           386     386   100.0     462     459    99.4
-Registers              548     539    98.4     602     590    98.0
+Registers              552     543    98.4     606     594    98.0
 Shared blocks           77      64    83.1      92      78    84.8
 Top level                9       9   100.0      10      10   100.0
-Other                 1130    1123    99.4    1306    1292    98.9
-RTL total             4267    4227    99.1    4890    4833    98.8
+Other                 1166    1157    99.2    1362    1346    98.8
+RTL total             4313    4271    99.0    4961    4902    98.8
 ==================== ======= ======= ======= ======= ======= =======
 
 The RAM wrapper (``mtsu_ram_1r1w``, 53.6 % of lines) is the only file under
@@ -119,10 +117,10 @@ plan over the passing top-level runs.
 ============================ ===== =========
 Cover point                  Bins  Least hit
 ============================ ===== =========
-Start on each PCS lane       20    12,851
-Each terminate type          8     30,798
+Start on each PCS lane       20    12,853
+Each terminate type          8     30,804
 Last beat of 1 to 32 bytes   32    7,625
-Start after terminate        1     75,596
+Start after terminate        1     75,612
 Start in a marker gap        1     329
 Cancelled frame              1     40
 Dropped frame                1     2,707

@@ -202,30 +202,32 @@ Synthesis now aims at every clock less a setup margin of 100 ps and reports
 against the plain constraints, because a change of the text moves the slack
 under ideal clocks by up to about 100 ps (tool flow document, section 3.1).
 The following table gives ``make synth`` before the changes, with the RTL
-changes alone (``SYNTH_MARGIN=0``) and with both. Setup is at the slow
-corner under ideal clocks, and hold at the fast corner.
+changes alone (``SYNTH_MARGIN=0``), and on this revision with the margin,
+which also holds the time-of-day and servo changes of sections 7 and 8 of
+the interface specification and the RAMs tiled from the 64x64 and 32x46
+register files. Setup is at the slow corner under ideal clocks, and hold at
+the fast corner.
 
-=============================== ============ ============ ============
-Figure                          Before       RTL changes  With margin
-=============================== ============ ============ ============
-Cells                           369,543      369,428      371,644
-Area (um2)                      89,936       89,940       90,117
-Setup, ideal clocks (ps)        -70.5        -39.3        -5.0
-Endpoints below zero            69           14           5
-Setup, layout estimate (ps)     +7           -8           +109
-Hold, fast corner (ps)          +3           not timed    not timed
-=============================== ============ ============ ============
+=============================== ============ ============ ==============
+Figure                          Before       RTL changes  This revision
+=============================== ============ ============ ==============
+Cells                           369,543      369,428      373,022
+Register-file macros            106          106          214
+Area (um2)                      89,936       89,940       109,832
+Setup, ideal clocks (ps)        -70.5        -39.3        +9
+Endpoints below zero            69           14           0
+Setup, layout estimate (ps)     +7           -8           +103
+Hold, fast corner (ps)          +3           not timed    +14
+Crossings, setup and hold (ps)  +1552, +31   not timed    +1433, +31
+=============================== ============ ============ ==============
 
-With the margin, the five endpoints below zero are partial products of the
-stamp mapping multiply (``u_map.pp_q``, design document, section 4.6.2), at
--5.0 ps to -0.6 ps. Without it, the PPS output's step search (-39.3 ps), the
-same partial products (-13.0 ps), a servo adder (-6.3 ps) and one window
-check of the PPS validation (-5.9 ps) were below zero. The hold figure of
-the run without margin was lost, because its folder was moved while the
-timing tool read it. The run with margin was stopped by the operating system
-for lack of memory while it wrote its reports, after the results and the
-200 worst setup endpoints. Its netlist, crossing reports and hold timing are
-missing, so ``make synth`` must be run again before these figures are used.
+Without the margin, the PPS output's step search (-39.3 ps), the partial
+products of the stamp mapping multiply (-13.0 ps), a servo adder (-6.3 ps)
+and one window check of the PPS validation (-5.9 ps) were below zero. The
+step search and the servo adder were restructured afterwards (design
+document, sections 4.8 and 4.11). The area grows with the 214 register
+files, whose macro area is 48,488 um2. The crossing figures include the
+lane FIFO storage paths, now bounded like the Gray pointers.
 
 Two runs of ``make synth`` on the same revision gave the same netlist and
 the same figures, so the figures of one run stand for the revision.

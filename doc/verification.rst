@@ -690,39 +690,35 @@ configurations with one or two tests and every unit testbench. The runner
 prints the CPU seconds (user and system) of every build and run, and keeps
 them in ``durations.txt`` of its build folder to order the next run.
 
-The following table gives the CPU time of each stage and job. The figures
-were taken on the shared eight-core machine while other work filled it, so
-system time is inflated by memory pressure. The column "Run" names the
-command that measured each figure.
+The testbench keeps its most called helpers (register access, time-of-day
+checks, bring-up and the PPS expectation) as methods of classes inside
+``tb_top``, so that Verilator compiles each of them once. As tasks they were
+inlined at every call, and the largest test coroutine held about 220,000
+lines of C++, which took most of the CPU time of a top-level build.
+
+The following table gives the CPU time (user and system) of each stage, as
+one ``.ci/run`` of this revision measured it on six cores of an otherwise
+idle machine. The runner prints the figures of the test stage, and the
+stages' own times come from their logs.
 
 =================================== ============ ========================================
-Stage or job                        CPU seconds  Run
+Stage or job                        CPU seconds  Notes
 =================================== ============ ========================================
-Lint, 12 builds, Verilator and      187          ``make lint``
-slang
-Elaboration                         1            ``make elab``
-Formal, 6 proofs and 5 simulator    85           ``make formal`` (the AXI4-Lite proof
-runs                                             stopped at its limit, so its full cost
-                                                 is not included)
-Mutants, 36 and their baselines     123          ``make mutants``
-Top-level build, -O0, coverage      542 (284     ``verilator --binary`` of ``tb_top`` at
-                                    user)        2 ports, depth 64
-Top-level build, -O1, no coverage   over 781     the same without coverage, C++ of the
-                                    (561 user)   model alone, stopped unfinished
-Verilator run, ``end_to_end``,      93           the -O0 model above, seed 3
-2 ports, -O0
-Unit build (``tb_ram``), -O1        41           ``dv/run_tests.py --only ram``
-Simulator run, ``smoke``            10           ``dv/run_tests.py --only smoke_.*``
+Formal (6 proofs, 5 simulator       248          the whole run less the other stages;
+runs) and mutants (36 and their                  81 s and 28 s of wall time
+baselines) together
+Lint, 12 builds                     190          Verilator and slang, ``make lint`` of
+                                                 the same revision alone
+Elaboration                         1
+Verilator builds, 13 unit and 8     2,231        top-level builds 139 s to 355 s each,
+top-level                                        the two longest at -O1
+Verilator runs, 97                  3,407        ``servo_convergence`` 816 s, the longest
+Simulator runs, 97                  1,922        ``servo_convergence`` 175 s, the longest
+Coverage report                     4
+Whole run                           8,002        7,751 s user and 252 s system
 =================================== ============ ========================================
 
-Nearly all of a top-level build is the C++ compiler on one function of
-about 220,000 lines, the testbench's initial block with every test body
-inlined into one coroutine. The build folder of each configuration holds
-about 60 MB of C++, and the compiler takes 1.5 to 2.5 GB of memory for it.
-The eight top-level configurations differ in ports or deskew depth, which
-are parameters of the design, so no two of them can share one model.
-
-The Verilator runs, the simulator runs of the whole list and the coverage
-report were not measured stage by stage. Their figures are printed by the
-runner at the end of the test stage of the next CI run, and the wall time of
-every stage is printed as it ends.
+The longest chain of work is the -O1 build at one port and depth 64
+(291 s) followed by the Verilator run of ``servo_convergence`` (816 s),
+about 18 minutes, so on two cores the run is bound by its total CPU time,
+about 67 minutes, and not by that chain.
