@@ -148,8 +148,12 @@ concurrent assertion in the RTL. Two rows left the table because their lines are
 pipelining changed the line of m15 (``freq_cy_q <= 1'b0``), whose text now
 stands at three places in the file, and the interrupt output of the register
 block, the line of m25, now combines both status registers in another
-statement. The table therefore holds 36 rows. The CI run of
-``make mutants`` on this tree killed all 36.
+statement. The table therefore holds 36 rows. When the servo's adder operands became
+one-hot ORs, the lines of m35 and m36 were rewritten (``x_c = ~ACC_W'(gate_q)``
+became ``x_c |= ~ACC_W'(gate_q)``, and ``y_b = ~ofs_ext`` became ``y_b |=
+~ofs_ext``). Both rows follow their lines with the same inversion, because
+the operand and its role are unchanged. The CI run of ``make mutants`` on
+this tree killed all 36.
 
 3. Survivors
 ============
