@@ -722,3 +722,22 @@ The longest chain of work is the -O1 build at one port and depth 64
 (291 s) followed by the Verilator run of ``servo_convergence`` (816 s),
 about 18 minutes, so on two cores the run is bound by its total CPU time,
 about 67 minutes, and not by that chain.
+
+The following table gives the wall time of ``.ci/run`` from a clean clone
+with an empty HOME. Both runs were made on 2026-12-21 on one eight-core
+machine, the two-core run on cores 0 and 1 beside the six-core runs on the
+other cores.
+
+============ ==================== ============== =========================================
+Cores        Revision             Wall time      Outcome
+============ ==================== ============== =========================================
+6            this revision        25 min 42 s    passed
+2            one commit earlier   68 min 12 s    every stage passed but the coverage
+                                                 report, which failed on the whole-file
+                                                 exclusion of the package, fixed in the
+                                                 next commit; the report passes over the
+                                                 data of that run
+============ ==================== ============== =========================================
+
+The two-core run took 7,825 s of user and 208 s of system time, and its
+test stage 3,826 s of wall time.

@@ -83,7 +83,7 @@ requirements. The full tables are in `doc/verification.rst`,
 | Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 99.0 % of lines (4,271 of 4,313) and 98.8 % of branches (4,902 of 4,961), all 16 cover points hit | `make coverage` |
 | Proofs | all proved | 6 of 6 proved: 5 unbounded (k-induction to depth 16 for the dual-clock FIFO), the frame output bounded at 17 cycles, its unbounded form not closed (k-induction fails its step); the same properties pass in the simulator | `make formal` |
 | Mutants, one-line RTL faults | every one killed or proved equivalent | 36 killed of 36 | `make mutants` |
-| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 8 cores: passed in 34 min 50 s (an earlier revision, with the stages side by side); 2 cores: a run of this revision was started on 2026-12-21 and its time is not entered yet; the CPU time of each stage and build is in the verification document, section 8 | `.ci/run` |
+| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 6 cores (`taskset -c 2-7`, 2026-12-21, this revision): passed in 25 min 42 s; 2 cores (`taskset -c 0,1`, 2026-12-21, the same tests one commit earlier, run beside the 6-core runs): 68 min 12 s, with every stage passing except the coverage report, which failed on an exclusion range fixed in the next commit and passes over that run's data; 8 cores not measured | `.ci/run` |
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 373,022 cells, 109,832 um2 with 214 register files; setup +9 ps with ideal clocks (no endpoint below zero), +103 ps by the layout estimate, hold +14 ps; crossings timed and met (+1,433 ps setup, +31 ps hold); synthesized against the clocks less 100 ps of margin, reported against the plain clocks | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass on the netlist of this revision with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
 | Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 242,269 of 242,269 nets routed, 0 violations, WC setup +166 ps and hold +26 ps, BC setup +522 ps and hold +7 ps, 78 register-file macros (RTL with the RAM tiling and the bounded lane FIFO paths, but before the time-path fixes and the last timing changes of the stamp calculator, register block and reference capture); the earlier clean figures read a modified abstract and are withdrawn | `make pnr-reduced` |
