@@ -156,15 +156,11 @@ Hold, fast corner (ps)          +3               +3
 
 The reduced build (one port, deskew depth 16) holds every unit and the top
 level, with one port instead of two, and its RAMs on 74
-``fakeregfile_64x64`` and 4 ``fakeregfile_32x46`` macros. It was synthesized
-with ``make synth-reduced`` (206,431 cells, 51,999 um2, setup -189 ps with
-ideal clocks and +1 ps by the layout estimate, hold +12 ps) and laid out with
-``make pnr-reduced`` on four cores. The first run was ended by the
-machine's out-of-memory killer while it wrote the global route, after
-placement and the clock tree had passed, and the flow was taken up again
-from the clock tree result with the same settings. Global routing left 217
-tracks of overflow on 195 edges, nearly all on M6 between macros (the
-macro placer warned of about 11 wires too many between macros).
+``fakeregfile_64x64`` and 4 ``fakeregfile_32x46`` macros. On this revision
+it was synthesized with ``make synth-reduced`` (207,852 cells, 52,131 um2,
+setup +3 ps with ideal clocks and +120 ps by the layout estimate, hold
++12 ps) and laid out with ``make pnr-reduced`` on four cores of an
+otherwise quiet machine.
 
 The following table gives its figures, as ``make synth-reduced`` and
 ``make pnr-reduced`` measured them. The slacks are the worst of each corner
@@ -173,24 +169,25 @@ on the extracted layout.
 =============================== ===============================================
 Figure                          Value
 =============================== ===============================================
-Layout cells                    234,737 and 78 register-file macros
-Cell area                       36,980 um2 (macros 17,731 um2)
-Die                             343.34 um by 343.34 um, utilization 47.0 %
-Routed nets                     242,269 of 242,269
-Router DRC violations           0 (13,803 after the first round)
+Layout cells                    235,726 and 78 register-file macros
+Cell area                       37,082 um2 (macros 17,731 um2)
+Die                             343.77 um by 343.77 um, utilization 47.0 %
+Routed nets                     243,540 of 243,540
+Router DRC violations           0 (14,356 after the first round)
 Ports with both delays          817 of 817 (11 clock or false-path inputs)
-WC setup / hold (ps)            +165.9 / +26.2, total negative slack 0
-BC setup / hold (ps)            +521.6 / +7.2, total negative slack 0
-Wall time                       140 min in all on a machine loaded far
-                                beyond its cores and memory (detailed route
-                                4.5 min)
+WC setup / hold (ps)            +231.2 / +26.8, total negative slack 0
+BC setup / hold (ps)            +556.2 / +10.6, total negative slack 0
+Wall time                       8.5 min
 =============================== ===============================================
 
 The reduced build meets every layout figure of sign-off on the platform's
-own register-file views. The earlier reduced layout read a modified copy of
-the ``fakeregfile_128x64`` abstract, and its figures are withdrawn. The
+own register-file views. An earlier layout of the same settings, on the RTL
+before the time-path fixes and the last timing changes, gave +165.9 / +26.2
+ps at WC and +521.6 / +7.2 ps at BC with 242,269 nets. The layout that read a
+modified copy of the ``fakeregfile_128x64`` abstract is withdrawn. The
 default build has about 1.8 times its cells and 214 macros, and was not laid
-out again.
+out, because the requirements let a block past 40,000 cells be laid out at
+reduced size and unit by unit.
 
 2.6 Synthesis of This Revision
 ------------------------------
@@ -240,12 +237,12 @@ the same figures, so the figures of one run stand for the revision.
 
 Each unit of ``make synth-units``, and the marker round timer of the port,
 is also laid out alone from the same settings and constraints, because the
-equivalence check of the whole netlist does not finish (section 4). These
-layouts are on the constraints of this revision and on the RTL of earlier
-revisions, as the end of this section says. Their ports carry the port
-delays of the constraints, which do not hold inside the whole design, so
-their timing is given for reference and is not the sign-off figure. The
-following table lists them, as ``make pnr-layout`` and ``make pnr-report``
+equivalence check of the whole netlist does not finish (section 4). All
+twelve were synthesized and laid out again on this revision, one after the
+other on two cores each, as ``make pnr-layout`` lays out each unit. Their
+ports carry the port delays of the constraints, which do not hold inside the
+whole design, so their timing is given for reference and is not the
+sign-off figure. The following table lists them, as ``make pnr-report``
 measured them. Cells exclude tap and fill cells, a second figure counts the
 macros, and the slacks are the worst of each corner on the extracted layout.
 
@@ -253,33 +250,23 @@ macros, and the slacks are the worst of each corner on the extracted layout.
 Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC setup/hold Wall
                                    (%)                        (ps)          (ps)          (min)
 ====================== =========== ====== ============= ===== ============= ============= =====
-``mtsu_lane_rx``       9,008       47.5   8977/8977     0     +554/+47      +727/+20      6.0
-``mtsu_marker_lock``   3,429       52.8   4022/4022     0     +358/+45      +618/+18      4.2
-``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      4.3
-``mtsu_deskew``        41,223 + 48 47.1   43919/43919   0     +454/+62      +643/+14      53.3
-``mtsu_pcs_decode``    7,196       49.7   7538/7538     0     +458/+54      +684/+23      6.0
-``mtsu_lane_tracker``  7,801       47.3   8779/8779     0     +286/+56      +607/+23      4.2
-``mtsu_stamp``         23,231      48.5   24985/24985   0     +270/+38      +677/+13      5.1
-``mtsu_tod``           14,675      47.6   15171/15171   0     +191/+52      +698/+21      4.4
-``mtsu_frame_out``     36,194 + 56 46.6   39135/39135   0     +422/+75      +630/+12      9.9
-``mtsu_regs``          27,432      51.5   30518/30518   0     +108/+72      +483/+31      2.9
-``mtsu_ref_capture``   14,605 + 6  47.6   15630/15630   0     +248/+54      +634/+6       48.9
-``mtsu_servo``         10,270      48.8   11220/11220   0     +290/+58      +627/+25      11.2
+``mtsu_lane_rx``       9,202       47.5   9196/9196     0     +550/+57      +722/+25      1.4
+``mtsu_marker_lock``   3,436       52.8   4025/4025     0     +356/+45      +617/+17      1.1
+``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      0.9
+``mtsu_deskew``        41,322 + 48 47.2   43996/43996   0     +427/+57      +637/+12      3.7
+``mtsu_pcs_decode``    7,167       49.6   7509/7509     0     +384/+58      +649/+24      1.3
+``mtsu_lane_tracker``  7,832       47.2   8809/8809     0     +344/+57      +639/+26      1.2
+``mtsu_stamp``         23,887      48.4   25613/25613   0     +324/+40      +670/+16      2.0
+``mtsu_tod``           16,577      47.7   17119/17119   0     +319/+50      +684/+22      1.6
+``mtsu_frame_out``     36,263 + 56 46.7   39195/39195   0     +427/+70      +631/+12      3.4
+``mtsu_regs``          27,512      51.4   30600/30600   0     +144/+71      +495/+33      2.4
+``mtsu_ref_capture``   14,447 + 6  47.4   15512/15512   0     +275/+58      +633/+18      1.6
+``mtsu_servo``         11,180      49.0   12160/12160   0     +236/+55      +635/+24      1.5
 ====================== =========== ====== ============= ===== ============= ============= =====
 
 Every unit routed with no DRC violation and met setup and hold at both
-corners. The three units with register-file macros (reference capture, frame
-output and deskew) were synthesized again (``make synth-units``) and laid out
-on the platform's own register-file views (section 3.2), with their RAMs
-tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``. The deskew
-layout stopped before its last stages when its settings file changed in
-mid-run, and those stages were then run from its routed result. The wall
-times of the reference capture and deskew layouts are long because the
-machine was loaded far beyond its cores and memory. The other units keep
-their earlier layouts, whose servo and time-of-day counter predate the servo
-update grid and the PPS output across steps, and which hold none of the last
-timing changes of the time-of-day counter, PPS output, stamp mapping, lane
-tracker, frame writer and servo.
+corners. The three units with register-file macros read the platform's own
+abstracts.
 
 The register block alone has 4,783 ports, more than every second track of its
 die edge can take, so its pins may use every track (``PLACE_PINS_ARGS``). That
@@ -337,36 +324,34 @@ take any value in the netlist. Only a proof counts as a pass, and an
 undecided run is a failure. Each proof is a replacement claim with the
 registers free (not paired one to one), checked by the tool's certificate
 checker. The whole default build was tried only as its synthesized netlist
-(before the timing fixes, 1,500 s budget on two threads), because its layout
-has no routed netlist. The following table gives the results, as
-``make lec`` measured them.
+(on an earlier revision, 1,500 s budget on two threads), because it has no
+layout. The following table gives the results on this revision, as
+``make lec`` and ``make pnr-reduced`` measured them, apart from the first
+row.
 
 ========================== ============ ========== ============================
 Netlist                    Cells        Wall (s)   Result
 ========================== ============ ========== ============================
-``mtsu_build``, synthesis  363,357      1,500      undecided (budget)
-``mtsu_build``, routed     -            -          not run (no routed netlist)
-``mtsu_build``, reduced    234,737      170        equivalent
-``mtsu_lane_rx``           9,008        16         equivalent
-``mtsu_marker_lock``       3,429        14         equivalent
-``mtsu_marker_round``      57           7          equivalent
-``mtsu_deskew``            41,223       73         equivalent
-``mtsu_pcs_decode``        7,196        23         equivalent
-``mtsu_lane_tracker``      7,801        21         equivalent
-``mtsu_stamp``             23,231       22         equivalent
-``mtsu_tod``               14,675       12         equivalent
-``mtsu_frame_out``         36,194       26         equivalent
-``mtsu_regs``              27,432       61         equivalent
-``mtsu_ref_capture``       14,605       76         equivalent
-``mtsu_servo``             10,270       55         equivalent
-``mtsu_deskew``, synthesis 31,304       88         equivalent
+``mtsu_build``, synthesis  363,357      1,500      undecided (budget), earlier
+                                                   revision
+``mtsu_build``, reduced    235,726      160        equivalent
+``mtsu_lane_rx``           9,202        5          equivalent
+``mtsu_marker_lock``       3,436        2          equivalent
+``mtsu_marker_round``      57           1          equivalent
+``mtsu_deskew``            41,322       23         equivalent
+``mtsu_pcs_decode``        7,167        4          equivalent
+``mtsu_lane_tracker``      7,832        5          equivalent
+``mtsu_stamp``             23,887       21         equivalent
+``mtsu_tod``               16,577       10         equivalent
+``mtsu_frame_out``         36,263       26         equivalent
+``mtsu_regs``              27,512       17         equivalent
+``mtsu_ref_capture``       14,447       9          equivalent
+``mtsu_servo``             11,180       8          equivalent
 ========================== ============ ========== ============================
 
-The reduced build (section 2.5) was checked by ``make pnr-reduced`` with a
-600 s budget, against its source with the same top parameters. The rows of
-the three units with macros are their routed netlists of section 3.1, on
-the platform's register-file views. The synthesized deskew netlist of the
-last row is that of the earlier RTL.
+The reduced build (section 2.5) was checked by ``make pnr-reduced``, against
+its source with the same top parameters. Every routed netlist of this
+revision is proven equal to its RTL.
 
 5. Not Run and Misses
 =====================
@@ -377,39 +362,28 @@ with its reason.
 ================================== ============================================
 Check                              Status
 ================================== ============================================
-Layout of the fixed RTL            Not run for the default build. The
-                                   tracker and register-port fixes and the
-                                   bounds on the Gray-coded crossings
-                                   arrived while the layout of section 2 was
-                                   routing. Only ``make synth`` was run on
-                                   the whole (section 2.4). The units of
-                                   section 3 and the reduced build of
-                                   section 2.5 are on the fixed RTL.
-Routing of the default build       Missed. Detailed routing stopped at the
-                                   sixth iteration with 7,764 violations
-                                   (section 2.2), on RAMs of
-                                   ``fakeregfile_128x64``, whose abstract
-                                   cannot be routed (section 3.2). It was
-                                   not laid out again since the RAMs moved
-                                   to the 64x64 and 32x46 register files.
-Timing of the routed default build Not measured. Figures exist up to the
-                                   repair of the global route only.
-Reduced build                      Met on the platform's register-file
-                                   views. Routed with no violation, setup
-                                   and hold met at both corners
-                                   (section 2.5). It stands in for the
-                                   default build only at one port and
-                                   deskew depth 16.
-Equivalence of the default build   Undecided. The synthesized netlist against
-                                   its source ran out of its 1,500 s budget
-                                   (exit 2), and no routed netlist exists.
+Layout of the default build        Not run on this revision. The requirements
+                                   let a block past 40,000 cells be laid out
+                                   at reduced size and unit by unit, and the
+                                   reduced build and the twelve units stand
+                                   in for it. Its one earlier layout, on RAMs
+                                   of ``fakeregfile_128x64``, stopped in
+                                   detailed routing with 7,764 violations
+                                   (section 2.2).
+Equivalence of the default build   Undecided on an earlier revision. The
+                                   synthesized netlist against its source ran
+                                   out of its 1,500 s budget (exit 2). It was
+                                   not run again, and no routed netlist
+                                   exists.
 Equivalence of the top level       Proven for the reduced build only.
                                    ``mtsu_top`` and ``mtsu_port`` hold the
                                    wiring between the units and some logic
                                    of their own, which no unit contains, and
                                    only the routed netlist of the reduced
                                    build holds them (section 4).
+Synthesis margin                   ``make synth`` meets with ideal clocks
+                                   (+9 ps) because synthesis aims at each
+                                   clock less 100 ps (section 2.6).
 GDS merge and KLayout DRC          The merge was run by the flow for each
-                                   unit that finished. The KLayout rule deck
-                                   was not run.
+                                   layout. The KLayout rule deck was not run.
 ================================== ============================================

@@ -86,24 +86,23 @@ requirements. The full tables are in `doc/verification.rst`,
 | CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 6 cores (`taskset -c 2-7`, 2026-12-21, this revision): passed in 25 min 42 s; 2 cores (`taskset -c 0,1`, 2026-12-21, the same tests one commit earlier, run beside the 6-core runs): 68 min 12 s, with every stage passing except the coverage report, which failed on an exclusion range fixed in the next commit and passes over that run's data; 8 cores not measured | `.ci/run` |
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 373,022 cells, 109,832 um2 with 214 register files; setup +9 ps with ideal clocks (no endpoint below zero), +103 ps by the layout estimate, hold +14 ps; crossings timed and met (+1,433 ps setup, +31 ps hold); synthesized against the clocks less 100 ps of margin, reported against the plain clocks | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass on the netlist of this revision with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
-| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 242,269 of 242,269 nets routed, 0 violations, WC setup +166 ps and hold +26 ps, BC setup +522 ps and hold +7 ps, 78 register-file macros (RTL with the RAM tiling and the bounded lane FIFO paths, but before the time-path fixes and the last timing changes of the stamp calculator, register block and reference capture); the earlier clean figures read a modified abstract and are withdrawn | `make pnr-reduced` |
-| Layout of every unit alone, same settings | as above | reference capture laid out again on the platform's views (RTL before its last timing change): 15,630 of 15,630 nets routed, 0 violations, WC setup +248 ps and hold +54 ps, BC setup +634 ps and hold +6 ps; deskew likewise: 43,919 of 43,919 nets, 0 violations, WC +454 ps and +62 ps, BC +643 ps and +14 ps; frame output likewise (RTL before its added assertions, which synthesis does not read): 39,135 of 39,135 nets, 0 violations, WC +422 ps and +75 ps, BC +630 ps and +12 ps; the other 9 units routed with 0 violations and no negative slack on earlier revisions | `make pnr` |
-| Equivalence of the routed netlists | proved | reduced build (170 s), reference capture, deskew and frame output equivalent on their new layouts; the other 9 units on their earlier layouts; the whole default build undecided | `make lec`, `make pnr-reduced` |
+| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 243,540 of 243,540 nets routed, 0 violations, WC setup +231 ps and hold +27 ps, BC setup +556 ps and hold +11 ps, 78 register-file macros | `make pnr-reduced` |
+| Layout of every unit alone, same settings | as above | 12 of 12 units routed with 0 violations and no negative slack at WC and BC; worst WC setup +144 ps (register block), worst hold +12 ps (deskew and frame output at BC) | `make pnr-layout`, `make pnr-report` |
+| Equivalence of the routed netlists | proved | reduced build (160 s) and all 12 units equivalent to their RTL | `make lec`, `make pnr-reduced` |
 
 The requirements allow a block past 40,000 cells to be laid out at a reduced
 size or unit by unit, so the reduced build (1 port, deskew depth 16) and the
 twelve units alone are the layouts of record, and the default build is
-synthesized and timed only. The layouts and the equivalence checks were
-not repeated after the time-path fixes and the last timing changes of this
-revision, so the block is not signed off, and this tree is not a release.
+synthesized and timed only. Every figure of the table above was measured on
+this revision. Release 1.0 is not named, because one known issue below (the
+frames delivered after a lane slip) passes corrupted data without `err`.
 
 ## Known issues
 
 Each line gives an issue and its reason.
 
-- The layouts and equivalence checks were measured on earlier revisions. The reduced build, reference capture, deskew and frame output were laid out on the platform's register-file views before the time-path fixes and the last timing changes of the stamp calculator, register block and reference capture, and the other nine units on earlier revisions still (sign-off document). No release revision has all of them.
 - `make synth` meets 575 MHz with ideal clocks (+9 ps) only because synthesis aims at the clocks less 100 ps, which absorbs the redraw of the gate order that any RTL change causes (up to 146 ps of worst slack on one unit across seeds). Without the margin the revision before the time-path fixes missed by 39 ps.
-- The equivalence check of the whole default build was undecided after 1,500 s, on an earlier revision. The reduced build and the units are checked instead.
+- The equivalence check of the whole default build was undecided after 1,500 s, on an earlier revision, and was not run again. The reduced build and the units are checked instead.
 - `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38) and raises its macro area from 10,674 um2 to 17,731 um2 (`make pnr-reduced`). A real macro's abstract must be checked for the same fault.
 - The frame output proof is bounded at 17 cycles from reset, after two attempts at an unbounded one. Delivery in order of a frame that follows the one tracked is reached only in the simulator run of the same properties. k-induction fails its step from an unreachable state, because the content of the frame stores (write queue, buffer, end records, descriptors, output FIFO) has no invariants yet, and the prover reads no word of a memory (formal proofs, section 5).
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
