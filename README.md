@@ -94,8 +94,9 @@ The requirements allow a block past 40,000 cells to be laid out at a reduced
 size or unit by unit, so the reduced build (1 port, deskew depth 16) and the
 twelve units alone are the layouts of record, and the default build is
 synthesized and timed only. Every figure of the table above was measured on
-this revision. Release 1.0 is not named, because one known issue below (the
-frames delivered after a lane slip) passes corrupted data without `err`.
+the RTL and tests of this revision. Release 1.0 is not named, because one
+known issue below (the frames delivered after a lane slip) passes corrupted
+data without `err`.
 
 ## Known issues
 
