@@ -362,6 +362,11 @@ module tb;
 
   task automatic do_step(input bit neg, input longint sec, input longint ns, input bit zero_too);
     @(negedge clk);
+    drive_step(neg, sec, ns, zero_too);
+  endtask
+
+  // one cycle of step request, from the falling edge the caller stands on
+  task automatic drive_step(input bit neg, input longint sec, input longint ns, input bit zero_too);
     step_valid = 1'b1;
     step.neg   = neg;
     step.sec   = SEC_W'(sec);
@@ -393,13 +398,7 @@ module tb;
     delta    = (target16 - land16 + 32768) >>> 16;
     neg      = (delta < 0);
     if (neg) delta = -delta;
-    step_valid = 1'b1;
-    step.neg   = neg;
-    step.sec   = SEC_W'(delta / NS_SEC);
-    step.ns    = NS_W'(delta % NS_SEC);
-    step_queue.push_back(neg ? -delta : delta);
-    @(negedge clk);
-    step_valid = 1'b0;
+    drive_step(neg, delta / NS_SEC, delta % NS_SEC, 1'b0);
     issue = issue_edge;
     cycles(STEP_LATENCY + lead + 20);
     if (rise_edge - issue - STEP_LATENCY != longint'(lead - 1)) begin
@@ -532,13 +531,7 @@ module tb;
 
   // one-cycle step request at the next edge, queued for the model
   task automatic case_step(input longint ns);
-    step_valid = 1'b1;
-    step.neg   = 1'b0;
-    step.sec   = '0;
-    step.ns    = NS_W'(ns);
-    step_queue.push_back(ns);
-    @(negedge clk);
-    step_valid = 1'b0;
+    drive_step(1'b0, 0, ns, 1'b0);
   endtask
 
   task automatic wait_tod(input longint target);
@@ -605,13 +598,7 @@ module tb;
     delta = (tick * 65536 - longint'(after + 1) * rate16() - rate16() / 2 - tod16(tod) + 32768) >>> 16;
     neg   = (delta < 0);
     if (neg) delta = -delta;
-    step_valid = 1'b1;
-    step.neg   = neg;
-    step.sec   = SEC_W'(delta / NS_SEC);
-    step.ns    = NS_W'(delta % NS_SEC);
-    step_queue.push_back(neg ? -delta : delta);
-    @(negedge clk);
-    step_valid = 1'b0;
+    drive_step(neg, delta / NS_SEC, delta % NS_SEC, 1'b0);
     repeat (hold - 1) @(negedge clk);
     tod_cfg.period = 30'(period);
     while (tod_ns(tod) < tick + 2_000) @(negedge clk);
