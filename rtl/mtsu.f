@@ -25,6 +25,7 @@ rtl/mtsu_stamp_map.sv
 rtl/mtsu_stamp_offsets.sv
 rtl/mtsu_stamp_convert.sv
 rtl/mtsu_stamp.sv
+rtl/mtsu_frame_fcs.sv
 rtl/mtsu_frame_writer.sv
 rtl/mtsu_frame_commit.sv
 rtl/mtsu_frame_reader.sv

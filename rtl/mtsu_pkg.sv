@@ -82,6 +82,13 @@ package mtsu_pkg;
   // Constants
   // ==========================================================================
 
+  // frame check sequence, reflected CRC-32 with its residue
+  localparam int          FCS_LATENCY = 7;
+  localparam int          FCS_BYTES_W = 6;
+  localparam logic [31:0] FCS_POLY    = 32'hedb88320;
+  localparam logic [31:0] FCS_INIT    = 32'hffffffff;
+  localparam logic [31:0] FCS_RESIDUE = 32'hdebb20e3;
+
   // sync header, bit 0 first on the wire
   localparam logic [HDR_W-1:0] HDR_DATA = 2'b10;
   localparam logic [HDR_W-1:0] HDR_CTRL = 2'b01;
@@ -486,6 +493,7 @@ package mtsu_pkg;
     logic                        resync;
     logic                        perr;
     logic                        stamp_invalid;
+    logic                        fcs_err;
   } port_evt_t;
 
   // ==========================================================================
@@ -518,7 +526,8 @@ package mtsu_pkg;
   } axil_rsp_t;
 
   typedef struct packed {
-    logic [13:0]        rsvd;
+    logic [12:0]        rsvd;
+    logic               fcs;
     logic               trunc;
     logic               err;
     status_e            status;
