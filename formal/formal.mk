@@ -4,20 +4,24 @@
 
 FORMAL_OUT := $(CURDIR)/build/formal
 
-# proofs as folder/file:task, the task left out where a file has none
-FORMAL_PROOFS := fifo/mtsu_fifo:depth3 \
-                 fifo/mtsu_fifo:depth4 \
+# proofs as folder/file:task, the task left out where a file has none, the
+# longest first so that few jobs still finish early
+FORMAL_PROOFS := frame/mtsu_frame_out:bmc \
+                 frame/mtsu_frame_out:reach \
+                 frame/mtsu_frame_out:drain \
                  axil/mtsu_axil_slave \
                  pcs/mtsu_pcs_decode \
-                 cdc/mtsu_cdc_fifo \
-                 frame/mtsu_frame_out:bmc
+                 fifo/mtsu_fifo:depth3 \
+                 fifo/mtsu_fifo:depth4 \
+                 cdc/mtsu_cdc_fifo
 
 # the frame output and its RAM models
 FRAME_OUT_FILES := rtl/mtsu_pkg.sv,rtl/models/mtsu_regfile_model.sv,$\
                    rtl/models/fakeregfile_32x46.sv,rtl/models/fakeregfile_64x64.sv,$\
                    rtl/mtsu_ram_tile.sv,$\
                    rtl/mtsu_ram_1r1w.sv,rtl/mtsu_fifo.sv,rtl/mtsu_fifo_reg.sv,$\
-                   rtl/mtsu_frame_writer.sv,rtl/mtsu_frame_commit.sv,$\
+                   rtl/mtsu_frame_fcs.sv,rtl/mtsu_frame_writer.sv,$\
+                   rtl/mtsu_frame_commit.sv,$\
                    rtl/mtsu_frame_reader.sv,rtl/mtsu_frame_out.sv
 
 # harness tops and their sources for the simulator

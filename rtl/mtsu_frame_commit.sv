@@ -30,14 +30,17 @@ module mtsu_frame_commit
     output logic frame,
     output logic frame_err,
     output logic trunc,
-    output logic resync
+    output logic resync,
+    output logic fcs_err
 );
 
-  // Stamps wait here only for frames still being written, at most one start
-  // per word, so sixteen entries leave a wide margin. Both queues keep their
-  // head in a register, so the number compare starts at flops rather than at
-  // a read multiplexer.
-  localparam int STAMP_DEPTH = 16;
+  // A stamp waits here from its start until its end record has passed the
+  // write queue and the frame check. With one start in every word and each
+  // stamp a cycle after its start, that is about twenty cycles, which
+  // overflowed sixteen entries, so thirty-two are kept. Both queues keep
+  // their head in a register, so the number compare starts at flops rather
+  // than at a read multiplexer.
+  localparam int STAMP_DEPTH = 32;
   localparam int STAMP_CNT_W = $clog2(STAMP_DEPTH + 1);
 
   // one RAM read latency plus one registered credit, for one record a cycle
@@ -180,7 +183,9 @@ module mtsu_frame_commit
   // The descriptor is registered before the RAM write, and the commit
   // pointer moves with the write, so the reader never fetches it early. The
   // register loads whenever a record waits and the time fields are cleared
-  // after it, to keep the pairing result off the wide enable.
+  // after it, to keep the pairing result off the wide enable. A frame that
+  // failed its check keeps its stamp fields with status invalid, because its
+  // start may have been read from the wrong place.
   logic                  desc_we_q;
   logic                  match_q;
   desc_t                 desc_q;
@@ -195,6 +200,7 @@ module mtsu_frame_commit
       frame_err    <= 1'b0;
       trunc        <= 1'b0;
       resync       <= 1'b0;
+      fcs_err      <= 1'b0;
     end else begin
       desc_we_q <= advance;
       match_q   <= match;
@@ -202,6 +208,7 @@ module mtsu_frame_commit
       frame_err <= advance && rec.err;
       trunc     <= advance && rec.trunc;
       resync    <= ahead;
+      fcs_err   <= advance && rec.fcs;
       if (desc_we_q) begin
         commit_ptr_q <= next_ptr(commit_ptr_q);
       end
@@ -215,11 +222,12 @@ module mtsu_frame_commit
       desc_q.last_beat <= rec.last_beat;
       desc_q.err       <= rec.err;
       desc_q.trunc     <= rec.trunc;
+      desc_q.fcs       <= rec.fcs;
       desc_q.sec       <= head.sec;
       desc_q.ns        <= head.ns;
       desc_q.frac      <= head.frac;
       desc_q.epoch     <= head.epoch;
-      desc_q.status    <= head.status;
+      desc_q.status    <= rec.fcs ? STAT_INVALID : head.status;
     end
   end
 

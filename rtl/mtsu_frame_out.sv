@@ -27,7 +27,8 @@ module mtsu_frame_out
     output logic drop,
     output logic trunc,
     output logic resync,
-    output logic perr
+    output logic perr,
+    output logic fcs_err
 );
 
   // ==========================================================================
@@ -38,6 +39,7 @@ module mtsu_frame_out
   localparam int DESC_ADDR_W = $clog2(CFG.desc_depth);
   localparam int BEAT_IDX_W = LEN_W - 5;
   localparam int RAM_W = AXIS_DATA_W + AXIS_DATA_W / 32;
+  localparam int BEAT_OFS_W = $clog2(AXIS_KEEP_W);
 
   typedef struct packed {
     logic [NUM_W-1:0]      num;
@@ -46,7 +48,13 @@ module mtsu_frame_out
     logic [BEAT_IDX_W-1:0] last_beat;
     logic                  err;
     logic                  trunc;
+    logic                  fcs;
   } end_rec_t;
+
+  typedef struct packed {
+    logic     publish;
+    end_rec_t rec;
+  } fcs_tag_t;
 
   typedef struct packed {
     logic [BUF_ADDR_W-1:0] addr;
@@ -54,6 +62,7 @@ module mtsu_frame_out
     logic [BEAT_IDX_W-1:0] last_beat;
     logic                  err;
     logic                  trunc;
+    logic                  fcs;
     logic [SEC_W-1:0]      sec;
     logic [NS_W-1:0]       ns;
     logic [FRAC_W-1:0]     frac;
@@ -72,6 +81,10 @@ module mtsu_frame_out
   logic     [ BUF_ADDR_W-1:0] buf_raddr;
   logic     [      RAM_W-1:0] buf_rdata;
   logic                       buf_release;
+
+  logic                       wr_end_valid;
+  logic                       wr_end_publish;
+  end_rec_t                   wr_end_rec;
 
   logic                       end_we;
   logic     [DESC_ADDR_W-1:0] end_waddr;
@@ -104,11 +117,9 @@ module mtsu_frame_out
       .buf_waddr   (buf_waddr),
       .buf_wdata   (buf_wdata),
       .buf_release (buf_release),
-      .end_we      (end_we),
-      .end_waddr   (end_waddr),
-      .end_wdata   (end_wdata),
-      .end_ptr     (end_ptr),
-      .resolved    (resolved),
+      .end_valid   (wr_end_valid),
+      .end_publish (wr_end_publish),
+      .end_rec     (wr_end_rec),
       .desc_release(desc_release),
       .drop        (drop)
   );
@@ -125,6 +136,79 @@ module mtsu_frame_out
       .raddr(buf_raddr),
       .rdata(buf_rdata)
   );
+
+  // ==========================================================================
+  // Frame check
+  // ==========================================================================
+
+  // Every end entry passes the check, published or not, so all records
+  // reach the committer through one delay and keep their order.
+  logic     [FCS_BYTES_W-1:0] end_bytes;
+  fcs_tag_t                   end_tag;
+  logic                       done_valid;
+  fcs_tag_t                   done_tag;
+  logic                       done_fail;
+
+  assign end_bytes = buf_we ? {wr_end_rec.len[BEAT_OFS_W-1:0] == '0, wr_end_rec.len[BEAT_OFS_W-1:0]}
+                            : '0;
+  assign end_tag = '{publish: wr_end_publish, rec: wr_end_rec};
+
+  mtsu_frame_fcs #(
+      .tag_t(fcs_tag_t)
+  ) u_fcs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .beat_valid(buf_we),
+      .beat_data (buf_wdata[AXIS_DATA_W-1:0]),
+      .end_valid (wr_end_valid),
+      .end_bytes (end_bytes),
+      .end_tag   (end_tag),
+      .done_valid(done_valid),
+      .done_tag  (done_tag),
+      .done_fail (done_fail)
+  );
+
+  // ==========================================================================
+  // End record writes
+  // ==========================================================================
+
+  // The end pointer and the resolved number move with the end record
+  // write, which keeps the committer from reading a record before it is
+  // written. A truncated frame lost its FCS bytes, so it fails the check.
+  logic [DESC_ADDR_W-1:0] end_idx_q;
+  logic                   end_lap_q;
+  logic [      NUM_W-1:0] resolved_q;
+
+  always_comb begin
+    end_wdata     = done_tag.rec;
+    end_wdata.fcs = done_fail || done_tag.rec.trunc;
+    end_wdata.err = done_tag.rec.err || done_fail;
+  end
+
+  assign end_we    = done_valid && done_tag.publish;
+  assign end_waddr = end_idx_q;
+  assign end_ptr   = {end_lap_q, end_idx_q};
+  assign resolved  = resolved_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_idx_q  <= '0;
+      end_lap_q  <= 1'b0;
+      resolved_q <= '0;
+    end else begin
+      if (end_we) begin
+        if (int'(end_idx_q) == CFG.desc_depth - 1) begin
+          end_idx_q <= '0;
+          end_lap_q <= !end_lap_q;
+        end else begin
+          end_idx_q <= end_idx_q + 1'b1;
+        end
+      end
+      if (done_valid) begin
+        resolved_q <= done_tag.rec.num + 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // End records, committer and descriptor queue
@@ -164,7 +248,8 @@ module mtsu_frame_out
       .frame      (frame),
       .frame_err  (frame_err),
       .trunc      (trunc),
-      .resync     (resync)
+      .resync     (resync),
+      .fcs_err    (fcs_err)
   );
 
   mtsu_ram_1r1w #(
@@ -260,7 +345,11 @@ module mtsu_frame_out
       axis_req.tuser.frac, axis_req.tuser.epoch, axis_req.tuser.status} == '0);
   a_user_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axis_req.tvalid && !axis_req.tlast |-> !axis_req.tuser.err && !axis_req.tuser.trunc);
+    axis_req.tvalid && !axis_req.tlast |-> !axis_req.tuser.err && !axis_req.tuser.trunc
+                                           && !axis_req.tuser.fcs);
+  a_user_fcs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axis_req.tvalid && axis_req.tuser.fcs |-> axis_req.tuser.err);
   a_last_once :
   assert property (@(posedge clk) disable iff (!rst_n) last_taken |-> owed_q + int'(frame) > 0);
   a_user_rsvd :
@@ -278,11 +367,21 @@ module mtsu_frame_out
     return distance;
   endfunction
 
+  // published records inside the check, ahead of its output register
+  int in_check;
   int desc_owed;
 
+  assign in_check = int'(u_fcs.in_end_q && u_fcs.in_tag_q.publish) +
+      int'(u_fcs.al_end_q && u_fcs.al_tag_q.publish) +
+      int'(u_fcs.tm_end_q && u_fcs.tm_tag_q.publish) +
+      int'(u_fcs.fin_valid_q && u_fcs.fin_tag_q.publish) +
+      int'(u_fcs.adv1_valid_q && u_fcs.adv1_tag_q.publish) +
+      int'(u_fcs.adv2_valid_q && u_fcs.adv2_tag_q.publish);
+
   always_comb begin
-    desc_owed = int'(u_writer.end_we_q) + ring_distance(u_commit.fetch_ptr_q, end_ptr) +
-        int'(u_commit.fetch_inflight_q) + int'(u_commit.rec_count) + int'(u_commit.desc_we_q) +
+    desc_owed = int'(wr_end_publish) + in_check + int'(end_we) +
+        ring_distance(u_commit.fetch_ptr_q, end_ptr) + int'(u_commit.fetch_inflight_q) +
+        int'(u_commit.rec_count) + int'(u_commit.desc_we_q) +
         ring_distance({u_reader.rd_lap_q, u_reader.rd_idx_q}, commit_ptr);
     for (int j = 0; j < u_writer.QUEUE_DEPTH; j++) begin
       if ((j < int'(u_writer.qcount_q)) && u_writer.queue_slots[j].last
@@ -298,6 +397,14 @@ module mtsu_frame_out
   assert property (@(posedge clk) disable iff (!rst_n) ring_distance(
       {u_reader.rd_lap_q, u_reader.rd_idx_q}, commit_ptr
   ) >= 0);
+  a_desc_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_we |-> ring_distance(
+      {u_reader.rd_lap_q, u_reader.rd_idx_q}, commit_ptr
+  ) < CFG.desc_depth);
+  a_end_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) end_we |-> ring_distance(
+      {u_reader.rd_lap_q, u_reader.rd_idx_q}, end_ptr
+  ) < CFG.desc_depth);
 `endif
 
 `ifdef FORMAL
@@ -311,11 +418,20 @@ module mtsu_frame_out
     return distance;
   endfunction
 
+  int f_in_check;
   int f_desc_owed;
 
+  assign f_in_check = int'(u_fcs.in_end_q && u_fcs.in_tag_q.publish) +
+      int'(u_fcs.al_end_q && u_fcs.al_tag_q.publish) +
+      int'(u_fcs.tm_end_q && u_fcs.tm_tag_q.publish) +
+      int'(u_fcs.fin_valid_q && u_fcs.fin_tag_q.publish) +
+      int'(u_fcs.adv1_valid_q && u_fcs.adv1_tag_q.publish) +
+      int'(u_fcs.adv2_valid_q && u_fcs.adv2_tag_q.publish);
+
   always_comb begin
-    f_desc_owed = int'(u_writer.end_we_q) + f_distance(u_commit.fetch_ptr_q, end_ptr) +
-        int'(u_commit.fetch_inflight_q) + int'(u_commit.rec_count) + int'(u_commit.desc_we_q) +
+    f_desc_owed = int'(wr_end_publish) + f_in_check + int'(end_we) +
+        f_distance(u_commit.fetch_ptr_q, end_ptr) + int'(u_commit.fetch_inflight_q) +
+        int'(u_commit.rec_count) + int'(u_commit.desc_we_q) +
         f_distance({u_reader.rd_lap_q, u_reader.rd_idx_q}, commit_ptr);
     for (int j = 0; j < u_writer.QUEUE_DEPTH; j++) begin
       if ((j < int'(u_writer.qcount_q)) && u_writer.queue_slots[j].last
@@ -331,6 +447,10 @@ module mtsu_frame_out
   assert property (@(posedge clk) !rst_n || f_distance(
       {u_reader.rd_lap_q, u_reader.rd_idx_q}, commit_ptr
   ) >= 0);
+  f_desc_write_room :
+  assert property (@(posedge clk) !rst_n || !desc_we || f_distance(
+      {u_reader.rd_lap_q, u_reader.rd_idx_q}, commit_ptr
+  ) < CFG.desc_depth);
 `endif
 
 endmodule

@@ -167,6 +167,7 @@ module mtsu_frame_reader
     head_user.status = dfifo_head.status;
     head_user.err    = dfifo_head.err;
     head_user.trunc  = dfifo_head.trunc;
+    head_user.fcs    = dfifo_head.fcs;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,6 +218,7 @@ module mtsu_frame_reader
     if (meta_last_q) begin
       beat.tuser.err   = meta_user_q.err || poison_q || perr_now;
       beat.tuser.trunc = meta_user_q.trunc;
+      beat.tuser.fcs   = meta_user_q.fcs;
     end
   end
 

@@ -5,11 +5,10 @@
 module mtsu_frame_writer
   import mtsu_pkg::*;
 #(
-    parameter  cfg_t CFG         = CFG_DEFAULT,
-    parameter  type  end_rec_t   = logic,
-    localparam int   BUF_ADDR_W  = $clog2(CFG.frame_words),
-    localparam int   DESC_ADDR_W = $clog2(CFG.desc_depth),
-    localparam int   RAM_W       = AXIS_DATA_W + AXIS_DATA_W / 32
+    parameter  cfg_t CFG        = CFG_DEFAULT,
+    parameter  type  end_rec_t  = logic,
+    localparam int   BUF_ADDR_W = $clog2(CFG.frame_words),
+    localparam int   RAM_W      = AXIS_DATA_W + AXIS_DATA_W / 32
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -23,12 +22,10 @@ module mtsu_frame_writer
     output logic [     RAM_W-1:0] buf_wdata,
     input  logic                  buf_release,
 
-    output logic                       end_we,
-    output logic     [DESC_ADDR_W-1:0] end_waddr,
-    output end_rec_t                   end_wdata,
-    output logic     [  DESC_ADDR_W:0] end_ptr,
-    output logic     [      NUM_W-1:0] resolved,
-    input  logic                       desc_release,
+    output logic     end_valid,
+    output logic     end_publish,
+    output end_rec_t end_rec,
+    input  logic     desc_release,
 
     output logic drop
 );
@@ -473,29 +470,29 @@ module mtsu_frame_writer
         end else if (drop_now) begin
           state_q <= FR_DROP;
         end else if (is_open) begin
-          fill_q  <= (total >= LCNT_W'(BEAT_LANES)) ? 2'(total - LCNT_W'(BEAT_LANES)) : 2'(total);
+          fill_q <= (total >= LCNT_W'(BEAT_LANES)) ? 2'(total - LCNT_W'(BEAT_LANES)) : 2'(total);
           fill_sel_q <= (total >= LCNT_W'(BEAT_LANES)) ? 2'(total - LCNT_W'(BEAT_LANES)) : 2'(total);
-          len_q   <= over_next ? len_q : len_sum;
-          over_q  <= over_next;
+          len_q <= over_next ? len_q : len_sum;
+          over_q <= over_next;
           beats_q <= beats_next;
-          left_q  <= left_q - BEATS_W'(need);
+          left_q <= left_q - BEATS_W'(need);
           left_some_q <= left_next != '0;
           left_pair_q <= left_next[BEATS_W-1:1] != '0;
         end
 
         if (seg_sof_q) begin
           state_q <= FR_OPEN;
-          fill_q  <= 2'(seg_new_lanes_q);
+          fill_q <= 2'(seg_new_lanes_q);
           fill_sel_q <= 2'(seg_new_lanes_q);
-          len_q   <= (LEN_W + 1)'({seg_new_lanes_q, 3'b000});
-          over_q  <= 1'b0;
+          len_q <= (LEN_W + 1)'({seg_new_lanes_q, 3'b000});
+          over_q <= 1'b0;
           beats_q <= '0;
-          max_q   <= max_eff;
-          left_q  <= BEATS_W'(({1'b0, max_eff} + (LEN_W + 1)'(31)) >> 5);
+          max_q <= max_eff;
+          left_q <= BEATS_W'(({1'b0, max_eff} + (LEN_W + 1)'(31)) >> 5);
           left_some_q <= left_start != '0;
           left_pair_q <= left_start[BEATS_W-1:1] != '0;
           first_q <= alloc_next;
-          num_q   <= seg_num_q;
+          num_q <= seg_num_q;
         end
       end
     end
@@ -539,25 +536,22 @@ module mtsu_frame_writer
   end
 
   // ==========================================================================
-  // Buffer and end record writes
+  // Buffer writes and end entries
   // ==========================================================================
 
-  // The queue head passes a register on its way to the RAMs, so every RAM
-  // input leaves a flop. The end pointer and the resolved number move with
-  // the registered end record write, which keeps the committer from reading
-  // a record before it is written.
+  // The queue head passes a register on its way to the frame buffer, so
+  // every RAM input leaves a flop. An end entry leaves through the same
+  // register with its publish flag, and the frame check delays it before it
+  // becomes an end record.
   entry_t                     head;
   logic     [AXIS_DATA_W-1:0] head_data;
   logic     [      PAR_W-1:0] parity;
   logic                       buf_we_q;
   logic     [ BUF_ADDR_W-1:0] buf_waddr_q;
   logic     [      RAM_W-1:0] buf_wdata_q;
-  logic                       end_we_q;
+  logic                       publish_q;
   logic                       last_q;
   end_rec_t                   rec_q;
-  logic     [DESC_ADDR_W-1:0] end_idx_q;
-  logic                       end_lap_q;
-  logic     [      NUM_W-1:0] resolved_q;
 
   assign head      = queue_q[qrd_q];
   assign head_data = head.data;
@@ -570,13 +564,13 @@ module mtsu_frame_writer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_we_q <= 1'b0;
-      end_we_q <= 1'b0;
-      last_q   <= 1'b0;
+      buf_we_q  <= 1'b0;
+      publish_q <= 1'b0;
+      last_q    <= 1'b0;
     end else begin
-      buf_we_q <= pop && head.we;
-      end_we_q <= pop && head.last && head.publish;
-      last_q   <= pop && head.last;
+      buf_we_q  <= pop && head.we;
+      publish_q <= pop && head.last && head.publish;
+      last_q    <= pop && head.last;
     end
   end
 
@@ -588,34 +582,12 @@ module mtsu_frame_writer
     end
   end
 
-  assign buf_we    = buf_we_q;
-  assign buf_waddr = buf_waddr_q;
-  assign buf_wdata = buf_wdata_q;
-  assign end_we    = end_we_q;
-  assign end_waddr = end_idx_q;
-  assign end_wdata = rec_q;
-  assign end_ptr   = {end_lap_q, end_idx_q};
-  assign resolved  = resolved_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_idx_q  <= '0;
-      end_lap_q  <= 1'b0;
-      resolved_q <= '0;
-    end else begin
-      if (end_we) begin
-        if (int'(end_idx_q) == CFG.desc_depth - 1) begin
-          end_idx_q <= '0;
-          end_lap_q <= !end_lap_q;
-        end else begin
-          end_idx_q <= end_idx_q + 1'b1;
-        end
-      end
-      if (last_q) begin
-        resolved_q <= rec_q.num + 1'b1;
-      end
-    end
-  end
+  assign buf_we      = buf_we_q;
+  assign buf_waddr   = buf_waddr_q;
+  assign buf_wdata   = buf_wdata_q;
+  assign end_valid   = last_q;
+  assign end_publish = publish_q;
+  assign end_rec     = rec_q;
 
   // ==========================================================================
   // Assertions
@@ -673,8 +645,7 @@ module mtsu_frame_writer
     int'(qcount_q) <= QUEUE_DEPTH
     && int'(qwr_q) == (int'(qrd_q) + int'(qcount_q)) % QUEUE_DEPTH);
   a_state_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    state_q inside {FR_IDLE, FR_OPEN, FR_DROP});
+  assert property (@(posedge clk) disable iff (!rst_n) state_q inside {FR_IDLE, FR_OPEN, FR_DROP});
   a_alloc_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(alloc_q) < CFG.frame_words && int'(first_q) < CFG.frame_words);

@@ -241,7 +241,8 @@ module mtsu_port
     .drop        (evt.drop),
     .trunc       (evt.trunc),
     .resync      (evt.resync),
-    .perr        (fo_perr)
+    .perr        (fo_perr),
+    .fcs_err     (evt.fcs_err)
   );
 
   assign evt.perr = dsk_perr | fo_perr;

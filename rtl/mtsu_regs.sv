@@ -55,7 +55,7 @@ module mtsu_regs
   localparam int PAGE_W = AXIL_ADDR_W - 12;
   localparam int WORD_W = 10;
   localparam int PAGES = CFG.ports + 1;
-  localparam int IRQ_SOURCES = 5;
+  localparam int IRQ_SOURCES = 6;
   localparam int IRQ_STRIDE = 8;
   localparam int IRQ_W = IRQ_STRIDE * MAX_PORTS;
 

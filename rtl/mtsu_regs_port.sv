@@ -8,7 +8,7 @@ module mtsu_regs_port
     localparam int DATA_W      = 32,
     localparam int STRB_W      = DATA_W / 8,
     localparam int WORD_W      = 10,
-    localparam int IRQ_SOURCES = 5
+    localparam int IRQ_SOURCES = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,7 +53,7 @@ module mtsu_regs_port
 
   localparam int SLOT_COUNT = LANES * SLOTS;
   localparam int SKEW_WORDS = PCS_LANES / 4;
-  localparam int EVENTS = 10;
+  localparam int EVENTS = 11;
   localparam int COUNTERS = SLOT_COUNT + LANES + EVENTS;
   localparam int CNT_IDX_W = $clog2(COUNTERS);
   localparam int CNT_SLOTS = 2 ** CNT_IDX_W;
@@ -66,6 +66,21 @@ module mtsu_regs_port
   // counter index of the first Gray jump and of the port events
   localparam int C_GRAY = SLOT_COUNT;
   localparam int C_EVENT = SLOT_COUNT + LANES;
+
+  // counters of the events that also raise an interrupt
+  localparam int C_FAULT = C_EVENT + 0;
+  localparam int C_DROP = C_EVENT + 4;
+  localparam int C_RESYNC = C_EVENT + 7;
+  localparam int C_PERR = C_EVENT + 8;
+  localparam int C_FCS_ERR = C_EVENT + 10;
+
+  // interrupt sources, bit 8p + n of IRQ_STATUS
+  localparam int IRQ_FAULT = 0;
+  localparam int IRQ_DROP = 1;
+  localparam int IRQ_PERR = 2;
+  localparam int IRQ_GRAY = 3;
+  localparam int IRQ_RESYNC = 4;
+  localparam int IRQ_FCS = 5;
 
 
   function automatic logic in_range(input logic [WORD_W-1:0] word, input logic [WORD_W-1:0] first,
@@ -133,6 +148,7 @@ module mtsu_regs_port
   logic [COUNTERS-1:0]            event_in;
 
   assign event_in = {
+    port_evt.fcs_err,
     port_evt.stamp_invalid,
     port_evt.perr,
     port_evt.resync,
@@ -164,13 +180,14 @@ module mtsu_regs_port
       .count(count)
   );
 
-  assign irq_set = {
-    event_q[C_EVENT+7],
-    |event_q[C_GRAY+:LANES],
-    event_q[C_EVENT+8],
-    event_q[C_EVENT+4],
-    event_q[C_EVENT+0]
-  };
+  always_comb begin
+    irq_set[IRQ_FAULT]  = event_q[C_FAULT];
+    irq_set[IRQ_DROP]   = event_q[C_DROP];
+    irq_set[IRQ_PERR]   = event_q[C_PERR];
+    irq_set[IRQ_GRAY]   = |event_q[C_GRAY+:LANES];
+    irq_set[IRQ_RESYNC] = event_q[C_RESYNC];
+    irq_set[IRQ_FCS]    = event_q[C_FCS_ERR];
+  end
 
   // ==========================================================================
   // Read mux
@@ -291,6 +308,15 @@ module mtsu_regs_port
   assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> $past(rd_en));
   a_cfg_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(wr_en) |-> $stable(cfg_q));
+  a_fcs_err_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_evt.fcs_err |=> irq_set[IRQ_FCS] ##1 count[C_FCS_ERR] == $past(
+      count[C_FCS_ERR]
+  ) + 1'b1);
+  a_fcs_irq_only_by_event :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_FCS] |-> $past(
+      port_evt.fcs_err
+  ));
 `endif
 
 endmodule

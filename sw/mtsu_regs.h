@@ -75,7 +75,8 @@
 #define MTSU_IRQ_PERR                0x04u
 #define MTSU_IRQ_GRAY                0x08u
 #define MTSU_IRQ_RESYNC              0x10u
-#define MTSU_IRQ_PORT_MASK           0x1Fu
+#define MTSU_IRQ_FCS                 0x20u
+#define MTSU_IRQ_PORT_MASK           0x3Fu
 #define MTSU_IRQ_BIT(p, src)         ((unsigned)(src) << MTSU_IRQ_PORT_SHIFT(p))
 
 /* block lock thresholds */
@@ -270,6 +271,7 @@
 #define MTSU_PORT_RESYNC_CNT         0x25Cu
 #define MTSU_PORT_PERR_CNT           0x260u
 #define MTSU_PORT_STAMP_INV_CNT      0x264u
+#define MTSU_PORT_FCS_ERR_CNT        0x268u
 
 /* slot index of slot s on physical lane l */
 #define MTSU_SLOT(l, s)              (5u * (unsigned)(l) + (unsigned)(s))

@@ -57,6 +57,8 @@ module tb;
     // expected at the output
     int          out_len;
     bit          exp_trunc;
+    bit          exp_fcs;
+    status_e     exp_status;
     bit          exp_err;
     bit          exp_poison;
     int          flip_byte;
@@ -102,6 +104,7 @@ module tb;
   logic                     ev_trunc;
   logic                     ev_resync;
   logic                     ev_perr;
+  logic                     ev_fcs_err;
 
   mtsu_frame_out #(
       .CFG       (CFG),
@@ -122,7 +125,8 @@ module tb;
       .drop       (ev_drop),
       .trunc      (ev_trunc),
       .resync     (ev_resync),
-      .perr       (ev_perr)
+      .perr       (ev_perr),
+      .fcs_err    (ev_fcs_err)
   );
 
   initial begin
@@ -155,7 +159,9 @@ module tb;
   int          cnt_trunc;
   int          cnt_resync;
   int          cnt_perr;
+  int          cnt_fcs_err;
   int          got_frames;
+  int          got_fcs_frames;
   int          got_err_frames;
   int          got_trunc_frames;
   int          skipped;
@@ -168,6 +174,48 @@ module tb;
     if (errors > 10) begin
       $fatal(1, "too many errors");
     end
+  endfunction
+
+  // ==========================================================================
+  // Frame check sequence
+  // ==========================================================================
+
+  // IEEE 802.3 CRC-32, bit-serial and least significant bit first
+  localparam logic [31:0] CRC_POLY = 32'hedb88320;
+  localparam logic [31:0] CRC_RESIDUE = 32'hdebb20e3;
+
+  function automatic logic [31:0] crc_of(input byte data[$], input int count);
+    logic [31:0] crc;
+    crc = '1;
+    for (int i = 0; i < count; i++) begin
+      for (int b = 0; b < 8; b++) begin
+        crc = (crc >> 1) ^ ((crc[0] ^ data[i][b]) ? CRC_POLY : 32'h0);
+      end
+    end
+    return crc;
+  endfunction
+
+  // the last four bytes carry the FCS of the bytes before them
+  function automatic void seal_frame(input frame_c f);
+    int          len;
+    logic [31:0] fcs;
+    len = f.data.size();
+    if (len < 5) begin
+      return;
+    end
+    fcs = ~crc_of(f.data, len - 4);
+    for (int k = 0; k < 4; k++) begin
+      f.data[len-4+k] = fcs[8*k+:8];
+    end
+  endfunction
+
+  function automatic void spoil_fcs(input frame_c f);
+    int idx;
+    if (f.data.size() == 0) begin
+      return;
+    end
+    idx = $urandom_range(f.data.size() - 1, 0);
+    f.data[idx] = f.data[idx] ^ byte'(1 << $urandom_range(7, 0));
   endfunction
 
   // ==========================================================================
@@ -186,6 +234,7 @@ module tb;
     for (int i = 0; i < (cancel ? 0 : len); i++) begin
       f.data.push_back(byte'($urandom));
     end
+    seal_frame(f);
     f.st.num    = NUM_W'(f.num);
     f.st.sec    = {16'($urandom), 32'($urandom)} | 48'h1;
     f.st.ns     = NS_W'($urandom_range(999_999_999, 0));
@@ -200,14 +249,17 @@ module tb;
   function automatic void expect_frame(input frame_c f);
     f.exp_trunc  = (f.data.size() > eff_max);
     f.out_len    = f.exp_trunc ? eff_max : f.data.size();
-    f.exp_err    = f.dec_err || f.dec_perr || f.exp_trunc;
+    f.exp_fcs    = f.exp_trunc || (f.out_len < 5) || (crc_of(f.data, f.out_len) != CRC_RESIDUE);
+    f.exp_err    = f.dec_err || f.dec_perr || f.exp_trunc || f.exp_fcs;
     f.exp_poison = 1'b0;
+    f.exp_status = f.exp_fcs ? STAT_INVALID : f.st.status;
     if (!f.send_stamp) begin
-      f.st.sec    = '0;
-      f.st.ns     = '0;
-      f.st.frac   = '0;
-      f.st.epoch  = '0;
-      f.st.status = STAT_INVALID;
+      f.st.sec     = '0;
+      f.st.ns      = '0;
+      f.st.frac    = '0;
+      f.st.epoch   = '0;
+      f.st.status  = STAT_INVALID;
+      f.exp_status = STAT_INVALID;
     end
     if (!f.cancel) begin
       exp_q.push_back(f);
@@ -431,9 +483,9 @@ module tb;
   tuser_t got_first;
   bit     in_frame;
 
-  function automatic bit stamp_equal(input tuser_t u, input stamp_t s);
-    return (u.sec == s.sec) && (u.ns == s.ns) && (u.frac == s.frac)
-        && (u.epoch == s.epoch) && (u.status == s.status);
+  function automatic bit stamp_equal(input tuser_t u, input frame_c f);
+    return (u.sec == f.st.sec) && (u.ns == f.st.ns) && (u.frac == f.st.frac)
+        && (u.epoch == f.st.epoch) && (u.status == f.exp_status);
   endfunction
 
   function automatic void check_frame(input tuser_t first, input tuser_t last);
@@ -443,7 +495,7 @@ module tb;
 
     idx = -1;
     foreach (exp_q[i]) begin
-      if (stamp_equal(first, exp_q[i].st)) begin
+      if (stamp_equal(first, exp_q[i])) begin
         idx = i;
         break;
       end
@@ -477,6 +529,10 @@ module tb;
     if (last.trunc !== f.exp_trunc) begin
       fail($sformatf("frame %0d trunc %0b, expected %0b", f.num, last.trunc, f.exp_trunc));
     end
+    if (last.fcs !== f.exp_fcs) begin
+      fail($sformatf(
+           "frame %0d of %0d bytes fcs %0b, expected %0b", f.num, f.out_len, last.fcs, f.exp_fcs));
+    end
     if (f.exp_err || f.exp_poison) begin
       if (!last.err) begin
         fail($sformatf("frame %0d err missing", f.num));
@@ -496,6 +552,9 @@ module tb;
     if (f.exp_trunc) begin
       got_trunc_frames++;
     end
+    if (f.exp_fcs) begin
+      got_fcs_frames++;
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -512,6 +571,7 @@ module tb;
       if (ev_trunc) cnt_trunc++;
       if (ev_resync) cnt_resync++;
       if (ev_perr) cnt_perr++;
+      if (ev_fcs_err) cnt_fcs_err++;
 
       if (axis_req.tvalid && axis_rsp.tready) begin
         int nbytes;
@@ -533,8 +593,9 @@ module tb;
                       axis_req.tuser.epoch, axis_req.tuser.status} != '0) begin
           fail("stamp fields on a later beat");
         end
-        if (!axis_req.tlast && (axis_req.tuser.err || axis_req.tuser.trunc)) begin
-          fail("err or trunc before the last beat");
+        if (!axis_req.tlast && (axis_req.tuser.err || axis_req.tuser.trunc
+                                || axis_req.tuser.fcs)) begin
+          fail("err, trunc or fcs before the last beat");
         end
         for (int k = 0; k < nbytes; k++) begin
           got_data.push_back(axis_req.tdata[8*k+:8]);
@@ -559,7 +620,9 @@ module tb;
     cnt_trunc        = 0;
     cnt_resync       = 0;
     cnt_perr         = 0;
+    cnt_fcs_err      = 0;
     got_frames       = 0;
+    got_fcs_frames   = 0;
     got_err_frames   = 0;
     got_trunc_frames = 0;
     skipped          = 0;
@@ -638,6 +701,9 @@ module tb;
     if (cnt_frame_err != got_err_frames) begin
       fail($sformatf("%s: frame_err count %0d, expected %0d", name, cnt_frame_err, got_err_frames));
     end
+    if (cnt_fcs_err != got_fcs_frames) begin
+      fail($sformatf("%s: fcs_err count %0d, expected %0d", name, cnt_fcs_err, got_fcs_frames));
+    end
     if (cnt_resync != resyncs) begin
       fail($sformatf("%s: resync count %0d, expected %0d", name, cnt_resync, resyncs));
     end
@@ -650,8 +716,8 @@ module tb;
     if ((exact_perr < 0) && (cnt_perr < poisoned)) begin
       fail($sformatf("%s: perr count %0d below poisoned frames %0d", name, cnt_perr, poisoned));
     end
-    $display("%s: delivered %0d, dropped %0d, trunc %0d, err %0d, perr %0d, flips %0d", name,
-             got_frames, dropped, cnt_trunc, cnt_frame_err, cnt_perr, flips);
+    $display("%s: delivered %0d, dropped %0d, trunc %0d, err %0d, fcs %0d, perr %0d, flips %0d",
+             name, got_frames, dropped, cnt_trunc, cnt_frame_err, cnt_fcs_err, cnt_perr, flips);
   endtask
 
   function automatic int random_len();
@@ -691,6 +757,9 @@ module tb;
       pick = $urandom_range(99, 0);
       f = new_frame(random_len(), pick < 6, (pick >= 6) && (pick < 10),
                     (pick >= 10) && (pick < 13));
+      if ((pick >= 8) && (pick < 20)) begin
+        spoil_fcs(f);
+      end
       queue_frame(f, $urandom_range(3, 0));
       if (n % 8 == 7) begin
         rate_mode  = rate_mode_e'($urandom_range(2, 0));
@@ -749,6 +818,28 @@ module tb;
     end
     wait_blocks_sent();
     finish_scenario(name, no_drops, 0, 0);
+  endtask
+
+  // Every length from 1 byte on, so each frame ends at every byte position of
+  // a beat and at every block of a word, including ends that add no bytes
+  // after a full beat. Every third frame carries a bad FCS.
+  task automatic run_fcs_sweep(input int max_bytes);
+    set_max_len(16383);
+    rate_mode  = RATE_FULL;
+    ready_mode = RDY_ALWAYS;
+    for (int len = 1; len <= max_bytes; len++) begin
+      frame_c f;
+      f = new_frame(len, 1'b0, 1'b0, 1'b0);
+      if (len % 3 == 0) begin
+        spoil_fcs(f);
+      end
+      queue_frame(f, len % 4);
+      while (blk_q.size() > 64) begin
+        @(posedge clk);
+      end
+    end
+    wait_blocks_sent();
+    finish_scenario("fcs sweep", 1'b1, 0, 0);
   endtask
 
   task automatic run_parity();
@@ -841,6 +932,8 @@ module tb;
     clear_counts();
     restart(4);
     run_line_rate("line rate 64 bytes", 4000, 64, 1'b1);
+    restart(3);
+    run_fcs_sweep(300);
     restart(3);
     run_random("random", 500, 16383, 1'b0);
     restart(3);

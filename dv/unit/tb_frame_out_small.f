@@ -7,6 +7,7 @@ rtl/mtsu_ram_tile.sv
 rtl/mtsu_ram_1r1w.sv
 rtl/mtsu_fifo.sv
 rtl/mtsu_fifo_reg.sv
+rtl/mtsu_frame_fcs.sv
 rtl/mtsu_frame_writer.sv
 rtl/mtsu_frame_commit.sv
 rtl/mtsu_frame_reader.sv

@@ -13,7 +13,8 @@ module tb;
 
   localparam realtime HALF_PERIOD = 0.869565;
   localparam int WATCHDOG = 200000;
-  localparam int COUNTERS = 34;
+  localparam int COUNTERS = 35;
+  localparam int IRQ_SOURCES = 6;
   localparam int REF_COUNTERS = 14;
 
   // cycles of STEP_CTRL.BUSY from the step pulse
@@ -223,13 +224,13 @@ module tb;
     if (ofs >= 'h100 && ofs <= 'h14c) return K_LIVE;
     if (ofs >= 'h180 && ofs <= 'h1cc) return K_COUNTER;
     if (ofs >= 'h200 && ofs <= 'h20c) return K_COUNTER;
-    if (ofs >= 'h240 && ofs <= 'h264) return K_COUNTER;
+    if (ofs >= 'h240 && ofs <= 'h268) return K_COUNTER;
     return K_UNMAPPED;
   endfunction
 
   function automatic logic [31:0] irq_built();
     logic [31:0] mask = '0;
-    for (int p = 0; p < PORTS; p++) mask[8*p+:5] = '1;
+    for (int p = 0; p < PORTS; p++) mask[8*p+:IRQ_SOURCES] = '1;
     return mask;
   endfunction
 
@@ -818,6 +819,7 @@ module tb;
       // events of this cycle count after the handshake above
       for (int p = 0; p < PORTS; p++) begin
         evt_vec = {
+          evt[p].fcs_err,
           evt[p].stamp_invalid,
           evt[p].perr,
           evt[p].resync,
@@ -837,6 +839,7 @@ module tb;
         if (evt[p].perr) irq_status[8*p+2] = 1'b1;
         if (|evt[p].gray_jump) irq_status[8*p+3] = 1'b1;
         if (evt[p].resync) irq_status[8*p+4] = 1'b1;
+        if (evt[p].fcs_err) irq_status[8*p+5] = 1'b1;
       end
 
       // reference capture and servo events, in the order of the register map
@@ -1093,16 +1096,29 @@ module tb;
     end
   endtask
 
+  // interrupt sources of a port, in IRQ_STATUS order
+  localparam int SRC_FAULT = 0;
+  localparam int SRC_DROP = 1;
+  localparam int SRC_PERR = 2;
+  localparam int SRC_GRAY = 3;
+  localparam int SRC_RESYNC = 4;
+  localparam int SRC_FCS = 5;
+
+  task automatic drive_event(input int port, input int source, input logic value);
+    case (source)
+      SRC_FAULT: evt[port].port_fault <= value;
+      SRC_DROP: evt[port].drop <= value;
+      SRC_PERR: evt[port].perr <= value;
+      SRC_GRAY: evt[port].gray_jump[2] <= value;
+      SRC_RESYNC: evt[port].resync <= value;
+      default: evt[port].fcs_err <= value;
+    endcase
+  endtask
+
   // event pulse in the cycle after the next clock edge
   task automatic pulse_event(input int port, input int source);
     @(posedge clk);
-    case (source)
-      0: evt[port].port_fault <= 1'b1;
-      1: evt[port].drop <= 1'b1;
-      2: evt[port].perr <= 1'b1;
-      3: evt[port].gray_jump[2] <= 1'b1;
-      default: evt[port].resync <= 1'b1;
-    endcase
+    drive_event(port, source, 1'b1);
     @(posedge clk);
     evt[port] <= '0;
   endtask
@@ -1121,27 +1137,73 @@ module tb;
     if (last_rdata !== 32'h333) fail($sformatf("next-cycle read gave 0x%08x", last_rdata));
   endtask
 
-  task automatic test_counter_same_cycle();
+  // An event and the AR handshake of a read of its counter in one cycle:
+  // the read returns the count before the event, and a read one cycle
+  // later includes it.
+  task automatic counter_same_cycle(input int addr, input int source, input string name);
     int          h;
+    int          port;
     logic [31:0] count_old;
     logic [31:0] count_new;
+    port       = page_of(addr) - 1;
     evt_random = 1'b0;
     repeat (2) @(posedge clk);
-    read_reg('h1250, count_old);
-    access_at(-1, 1'b0, 0, 0, 0, 'h1250, h);
-    pulse_event(0, 1);
+    read_reg(addr, count_old);
+    access_at(-1, 1'b0, 0, 0, 0, addr, h);
+    pulse_event(port, source);
     drain();
-    if (last_ar_cyc != h) fail("counter read not accepted in the event cycle");
-    if (last_rdata !== count_old) fail("event in the read cycle was counted");
-    read_reg('h1250, count_new);
-    if (count_new !== count_old + 1) fail("drop event not counted");
+    if (last_ar_cyc != h) fail($sformatf("%s read not accepted in the event cycle", name));
+    if (last_rdata !== count_old) fail($sformatf("%s event in the read cycle was counted", name));
+    read_reg(addr, count_new);
+    if (count_new !== count_old + 1) fail($sformatf("%s event not counted", name));
     @(posedge clk);
-    evt[0].drop <= 1'b1;
-    access_at(-1, 1'b0, 0, 0, 0, 'h1250, h);
+    drive_event(port, source, 1'b1);
+    access_at(-1, 1'b0, 0, 0, 0, addr, h);
     @(posedge clk);
-    evt[0].drop <= 1'b0;
+    drive_event(port, source, 1'b0);
     drain();
-    if (last_rdata !== count_new + 1) fail("event one cycle before the read was not counted");
+    if (last_rdata !== count_new + 1) begin
+      fail($sformatf("%s event one cycle before the read was not counted", name));
+    end
+  endtask
+
+  task automatic test_counter_same_cycle();
+    counter_same_cycle('h1250, SRC_DROP, "DROP_CNT");
+    counter_same_cycle('h1268, SRC_FCS, "FCS_ERR_CNT");
+    if (PORTS > 1) counter_same_cycle('h2268, SRC_FCS, "port 1 FCS_ERR_CNT");
+  endtask
+
+  // FCS_ERR_CNT counts one per pulse, back to back and with gaps, and
+  // counts the pulses of its own port only.
+  task automatic test_fcs_count();
+    logic [31:0] count_start[PORTS];
+    logic [31:0] count_end;
+    int          pulses;
+    evt_random = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int p = 0; p < PORTS; p++) read_reg('h1268 + 'h1000 * p, count_start[p]);
+    pulses = 0;
+    @(posedge clk);
+    for (int i = 0; i < 200; i++) begin
+      logic pulse;
+      pulse = (i < 40) || ($urandom_range(2) == 0);
+      evt[0].fcs_err <= pulse;
+      if (pulse) pulses++;
+      @(posedge clk);
+    end
+    evt[0].fcs_err <= 1'b0;
+    repeat (3) @(posedge clk);
+    read_reg('h1268, count_end);
+    if (count_end !== count_start[0] + 32'(pulses)) begin
+      fail($sformatf(
+           "FCS_ERR_CNT 0x%08x count_end %0d pulses from 0x%08x", count_end, pulses, count_start[0]
+           ));
+    end
+    for (int p = 1; p < PORTS; p++) begin
+      read_reg('h1268 + 'h1000 * p, count_end);
+      if (count_end !== count_start[p])
+        fail($sformatf("port %0d FCS_ERR_CNT moved with port 0", p));
+    end
   endtask
 
   // Drop events on every cycle bring DROP_CNT of port 0 up to the carry
@@ -1178,7 +1240,7 @@ module tb;
     write_reg('h0010, 32'hffff_ffff);
     write_reg('h0014, 32'hffff_ffff);
     for (int p = 0; p < PORTS; p++) begin
-      for (int src = 0; src < 5; src++) begin
+      for (int src = 0; src < IRQ_SOURCES; src++) begin
         @(negedge clk);
         pulse_event(p, src);
         @(negedge clk);
@@ -1224,6 +1286,86 @@ module tb;
     if (last_aw_cyc != c + 1) fail("early-event W1C misplaced");
     read_reg('h0010, v);
     if (v[1] !== 1'b0) fail("event one cycle before the clear survived");
+  endtask
+
+  // The FCS source of each port alone in IRQ_MASK: the other sources leave
+  // irq low, its own event raises irq three cycles later, and a write of
+  // one to its bit clears it alone.
+  task automatic fcs_irq_alone(input int port);
+    logic [31:0] v;
+    logic [31:0] expect_status;
+    logic [31:0] fcs_bit;
+    int          h;
+    fcs_bit       = 32'h1 << (8 * port + 5);
+    expect_status = '0;
+    evt_random    = 1'b0;
+    repeat (2) @(posedge clk);
+    write_reg('h001c, 32'h0);
+    write_reg('h0010, 32'hffff_ffff);
+    write_reg('h0014, fcs_bit);
+    read_reg('h0014, v);
+    if (v !== fcs_bit) fail($sformatf("IRQ_MASK 0x%08x, written 0x%08x", v, fcs_bit));
+
+    // every other source of every port
+    for (int p = 0; p < PORTS; p++) begin
+      for (int src = 0; src < IRQ_SOURCES; src++) begin
+        if (p == port && src == SRC_FCS) continue;
+        pulse_event(p, src);
+        expect_status |= 32'h1 << (8 * p + src);
+      end
+    end
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b0) fail($sformatf("irq with only port %0d FCS enabled and not set", port));
+    read_reg('h0010, v);
+    if (v !== expect_status) begin
+      fail($sformatf("IRQ_STATUS 0x%08x, expected 0x%08x", v, expect_status));
+    end
+
+    // own event, irq from e + 3
+    @(negedge clk);
+    pulse_event(port, SRC_FCS);
+    @(negedge clk);
+    if (irq !== 1'b0) fail($sformatf("port %0d FCS: irq one cycle after the event", port));
+    @(negedge clk);
+    if (irq !== 1'b0) fail($sformatf("port %0d FCS: irq two cycles after the event", port));
+    @(negedge clk);
+    if (irq !== 1'b1) fail($sformatf("port %0d FCS: irq low three cycles after the event", port));
+    expect_status |= fcs_bit;
+    read_reg('h0010, v);
+    if (v !== expect_status) begin
+      fail($sformatf("IRQ_STATUS 0x%08x after FCS, expected 0x%08x", v, expect_status));
+    end
+
+    // writing zero keeps it, the mask gates it
+    write_reg('h0010, ~fcs_bit);
+    read_reg('h0010, v);
+    if (v !== fcs_bit) fail($sformatf("write of zero to the FCS bit gave 0x%08x", v));
+    write_reg('h0014, 32'h0);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail($sformatf("port %0d FCS: irq with mask clear", port));
+    write_reg('h0014, fcs_bit);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b1) fail($sformatf("port %0d FCS: irq low with mask set again", port));
+
+    // event and clear in one cycle: the event wins
+    access_at(-1, 1'b1, 'h0010, fcs_bit, -1, 0, h);
+    pulse_event(port, SRC_FCS);
+    drain();
+    if (last_aw_cyc != h) fail("FCS W1C not accepted in the expected cycle");
+    read_reg('h0010, v);
+    if (v !== fcs_bit) fail($sformatf("FCS event lost to a clear in the same cycle, 0x%08x", v));
+
+    // write one clears it
+    write_reg('h0010, fcs_bit);
+    read_reg('h0010, v);
+    if (v !== 32'h0) fail($sformatf("W1C of the FCS bit left 0x%08x", v));
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail($sformatf("port %0d FCS: irq after W1C", port));
+  endtask
+
+  task automatic test_fcs_irq();
+    for (int p = 0; p < PORTS; p++) fcs_irq_alone(p);
+    write_reg('h0014, 32'h0);
   endtask
 
   task automatic test_step();
@@ -1716,6 +1858,10 @@ module tb;
     test_counter_carry();
     $display("cycle %0d: interrupts", cyc);
     test_irq();
+    $display("cycle %0d: FCS error counter", cyc);
+    test_fcs_count();
+    $display("cycle %0d: FCS interrupt", cyc);
+    test_fcs_irq();
     $display("cycle %0d: step request", cyc);
     test_step();
     $display("cycle %0d: snapshot", cyc);

@@ -10,7 +10,8 @@ module mtsu_frame_out_props
     parameter int DESC_DEPTH  = 64,
     parameter int LEN_MAX     = 128,
     parameter int START_BOUND = 5,
-    parameter int STAMP_LAG   = 64
+    parameter int STAMP_LAG   = 64,
+    parameter int WORD_CYCLES = 0
 ) (
 `ifdef FORMAL
     input logic                   clk,
@@ -179,6 +180,7 @@ module mtsu_frame_out_props
   logic      trunc;
   logic      resync;
   logic      perr;
+  logic      fcs_err;
 
   assign axis_rsp.tready = tready;
 
@@ -199,7 +201,8 @@ module mtsu_frame_out_props
       .drop       (drop),
       .trunc      (trunc),
       .resync     (resync),
-      .perr       (perr)
+      .perr       (perr),
+      .fcs_err    (fcs_err)
   );
 
   // ==========================================================================
@@ -230,6 +233,8 @@ module mtsu_frame_out_props
   logic             t_out_q;
   logic             t_done_q;
   logic             after_out_q;
+  logic             pass_q;
+  logic             beat_pass;
   logic [      2:0] t_beats_q;
   logic [      2:0] t_beats_next;
   logic [      2:0] t_beats_all;
@@ -244,6 +249,7 @@ module mtsu_frame_out_props
   assign t_beats_next = t_beats_q + 1'b1;
   assign t_beats_all  = 3'((t_len_q + LEN_W'(31)) >> 5);
   assign t_keep       = (t_len_q[4:0] == '0) ? '1 : (AXIS_KEEP_W'(1) << t_len_q[4:0]) - 1'b1;
+  assign beat_pass    = out_first_q ? (axis_req.tuser.status == STAT_VALID) : pass_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,6 +273,7 @@ module mtsu_frame_out_props
       t_out_q       <= 1'b0;
       t_done_q      <= 1'b0;
       after_out_q   <= 1'b0;
+      pass_q        <= 1'b0;
       t_beats_q     <= '0;
       pending_q     <= '0;
       wait_q        <= '0;
@@ -313,6 +320,7 @@ module mtsu_frame_out_props
       // output
       if (fire) begin
         out_first_q <= axis_req.tlast;
+        pass_q      <= beat_pass;
       end
       if (fire && beat_tag) begin
         t_out_q   <= !axis_req.tlast;
@@ -342,6 +350,8 @@ module mtsu_frame_out_props
   logic last_ok;
   logic t_beat_ok;
   logic t_whole_ok;
+  logic status_ok;
+  logic check_ok;
 
   // word format and frame order of the decoder, which cancels exactly the
   // frames that end before their first data byte
@@ -364,6 +374,17 @@ module mtsu_frame_out_props
 
   assign t_whole_ok = !fire || !t_out_q || beat_tag;
 
+  // A stamp is valid exactly when its frame passed the check, and a
+  // truncated frame always fails it. The err flag is left out, because it
+  // carries the parity of every stored word and would pull the whole buffer
+  // into the proof.
+  assign status_ok = (axis_req.tuser.status == STAT_VALID)
+                  || (axis_req.tuser.status == STAT_INVALID);
+
+  assign check_ok = !fire || !axis_req.tlast
+                 || ((beat_pass == !axis_req.tuser.fcs)
+                 && (!axis_req.tuser.trunc || axis_req.tuser.fcs));
+
   // Tracking invariants. They hold from reset on and narrow the states from
   // which an induction step may start.
   logic track_ok;
@@ -385,10 +406,19 @@ module mtsu_frame_out_props
                && (int'(pending_q) <= 2 * DESC_DEPTH + 8);
 
 `ifdef FORMAL
-  logic init_q = 1'b1;
+  localparam int CYCLE_W = 6;
 
+  logic               init_q = 1'b1;
+  logic [CYCLE_W-1:0] cycle_q = '0;
+  logic               full_q = 1'b0;
+
+  // first cycle, cycle count and drops on a full frame buffer
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
+    full_q <= u_dut.u_writer.drop_now && !u_dut.u_writer.buf_room;
+    if (cycle_q != '1) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
   end
 
   // environment
@@ -403,10 +433,17 @@ module mtsu_frame_out_props
   f_len_range :
   assume property (@(posedge clk) int'(max_len_q) <= LEN_MAX);
 
+  // With WORD_CYCLES set, decoder words come only in the first cycles of
+  // the run, and the frames they hold then drain for the rest of it.
+  f_word_window :
+  assume property (@(posedge clk)
+    (WORD_CYCLES == 0) || (int'(cycle_q) < WORD_CYCLES) || !in_valid);
+
   // every frame carries a stamp, and the tagged stamp only the tagged frame
-  f_stamp_valid :
-  assert property (@(posedge clk)
-    !rst_n || !fire_first || (axis_req.tuser.status == STAT_VALID));
+  f_stamp_status :
+  assert property (@(posedge clk) !rst_n || !fire_first || status_ok);
+  f_check :
+  assert property (@(posedge clk) !rst_n || check_ok);
   f_own_stamp :
   assert property (@(posedge clk)
     !rst_n || !fire_first || (axis_req.tuser.frac[1:0] == {beat_after, beat_tag}));
@@ -442,20 +479,25 @@ module mtsu_frame_out_props
   assert property (@(posedge clk) !rst_n || out_ok);
 
   // reach of the bounded run
-  c_tag_delivered :
-  cover property (@(posedge clk) rst_n && t_done_q);
+  c_tag_passed :
+  cover property (@(posedge clk) rst_n && fire && beat_tag && axis_req.tlast
+                                 && !axis_req.tuser.fcs);
+  c_tag_failed :
+  cover property (@(posedge clk) rst_n && fire && beat_tag && axis_req.tlast
+                                 && axis_req.tuser.fcs);
   c_tag_dropped :
-  cover property (@(posedge clk) rst_n && t_dropped_q);
-  c_newer_after_drop :
-  cover property (@(posedge clk) rst_n && t_dropped_q && after_out_q);
+  cover property (@(posedge clk) rst_n && drop && word_tag_d2_q);
+  c_buffer_full :
+  cover property (@(posedge clk) rst_n && drop && word_tag_d2_q && full_q);
   c_newer_after_tag :
-  cover property (@(posedge clk) rst_n && t_done_q && after_out_q);
+  cover property (@(posedge clk) rst_n && t_done_q && fire && beat_after && axis_req.tlast);
   c_start_wait :
   cover property (@(posedge clk) rst_n && (int'(wait_q) == START_BOUND - 1));
 `else
-  a_stamp_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fire_first |-> axis_req.tuser.status == STAT_VALID);
+  a_stamp_status :
+  assert property (@(posedge clk) disable iff (!rst_n) fire_first |-> status_ok);
+  a_check :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && axis_req.tlast |-> check_ok);
   a_own_stamp :
   assert property (@(posedge clk) disable iff (!rst_n)
     fire_first |-> axis_req.tuser.frac[1:0] == {beat_after, beat_tag});
@@ -481,6 +523,12 @@ module mtsu_frame_out_props
   // ==========================================================================
 
   assign eof_cancel_in = eof_in && open_q && (sum_end == '0);
+
+  // The check result is drawn at random, as the proof leaves it free, so
+  // that frames of both outcomes reach the stream. The frames carry no FCS.
+  always @(negedge clk) begin
+    force u_dut.u_fcs.done_fail = ($urandom_range(3) == 0);
+  end
 
   int delivered = 0;
   int dropped = 0;
