@@ -102,7 +102,7 @@ module mtsu_regs_global
   localparam int BIT_ISSUE = 0;
   localparam int BIT_NEG = 1;
   localparam int BIT_BUSY = 31;
-  localparam int IRQ_SOURCES = 5;
+  localparam int IRQ_SOURCES = 6;
   localparam int IRQ_STRIDE = 8;
   localparam int MARKER_IDX_W = 5;
   localparam int MARKER_SLOTS = 2 ** MARKER_IDX_W;
@@ -175,6 +175,8 @@ module mtsu_regs_global
   logic      [       IRQ_W-1:0]               irq_mask_q;
   logic      [      DATA_W-1:0]               wr_old;
   logic      [      DATA_W-1:0]               wr_new;
+  logic                                       rate_wr;
+  logic      [      RATE_W-1:0]               rate_next;
 
   logic      [MARKER_SLOTS-1:0][MARKER_W-1:0] marker_pad;
   logic      [   PCS_LANES-1:0][  DATA_W-1:0] marker_new;
@@ -182,6 +184,10 @@ module mtsu_regs_global
   // the table padded to the index range, so no read passes its end
   assign marker_pad = {{(MARKER_SLOTS - PCS_LANES) * MARKER_W{1'b0}}, marker_q};
   assign wr_new     = merge(wr_old, wr_data, wr_strb);
+
+  // next rate register, which the applied rate below also takes
+  assign rate_wr    = wr_en && (wr_word == W_RATE_HI);
+  assign rate_next  = rate_wr ? {wr_new[RATE_HI_W-1:0], rate_stage_q} : tod_cfg_q.rate;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,7 +226,7 @@ module mtsu_regs_global
           rate_stage_q <= wr_new;
         end
         W_RATE_HI: begin
-          tod_cfg_q.rate <= {wr_new[RATE_HI_W-1:0], rate_stage_q};
+          tod_cfg_q.rate <= rate_next;
         end
         W_NOMINAL_LO: begin
           nominal_stage_q <= wr_new;
@@ -315,14 +321,16 @@ module mtsu_regs_global
   assign trk_cfg             = trk_cfg_q;
 
   // The servo drives the rate while it is enabled. RATE_LO and RATE_HI keep
-  // their own value and apply again when it is disabled.
+  // their own value and apply again when it is disabled. A RATE_HI write is
+  // taken from the write port in its own cycle, so it reaches the counter
+  // together with a NOMINAL_HI or RATE_LIMIT write of the same edge.
   logic [RATE_W-1:0] applied_rate_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       applied_rate_q <= TOD_CFG_DEFAULT.rate;
     end else begin
-      applied_rate_q <= servo_en ? servo_rate : tod_cfg_q.rate;
+      applied_rate_q <= servo_en ? servo_rate : rate_next;
     end
   end
 
@@ -502,6 +510,10 @@ module mtsu_regs_global
   a_irq_unbuilt :
   assert property (@(posedge clk) disable iff (!rst_n)
     (irq_status_q & ~IRQ_BUILT) == '0 && (irq_mask_q & ~IRQ_BUILT) == '0);
+  a_irq_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      irq_set
+  ) & IRQ_BUILT & ~irq_status_q) == '0);
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq |-> $past(
       |(irq_status_q & irq_mask_q) || ref_irq

@@ -29,8 +29,8 @@ module mtsu_stamp_map
   localparam int N_W = TAG_W;
   localparam int MAG_SEG = 11;
   localparam int MAG_SEGS = 2;
-  localparam int UI_SEG = 6;
-  localparam int UI_SEGS = 6;
+  localparam int UI_SEG = 3;
+  localparam int UI_SEGS = 12;
   localparam int PP_N = MAG_SEGS * UI_SEGS;
   localparam int PP_W = MAG_SEG + UI_SEG;
   localparam int FULL_W = N_W + UI_W;
@@ -142,7 +142,7 @@ module mtsu_stamp_map
   end
 
   // ==========================================================================
-  // Stages 5 and 6: carry-save reduction of twelve partial products
+  // Stages 5 and 6: carry-save reduction of twenty-four partial products
   // ==========================================================================
 
   function automatic full_t csa_sum(input full_t x, input full_t y, input full_t z);
@@ -154,16 +154,18 @@ module mtsu_stamp_map
   endfunction
 
   full_t pp_aligned[PP_N];
-  full_t level1[8];
-  full_t level2[6];
-  full_t level3[4];
-  full_t level4[3];
-  full_t level5[2];
+  full_t level1[16];
+  full_t level2[11];
+  full_t level3[8];
+  full_t level4[6];
+  full_t level5[4];
+  full_t level6[3];
+  full_t level7[2];
   full_t red4_q[4];
   full_t red_sum_q;
   full_t red_carry_q;
 
-  // twelve to eight to six to four
+  // twenty-four to sixteen to eleven to eight to six to four
   always_comb begin
     for (int m = 0; m < MAG_SEGS; m++) begin
       for (int u = 0; u < UI_SEGS; u++) begin
@@ -171,40 +173,53 @@ module mtsu_stamp_map
       end
     end
 
-    for (int g = 0; g < 4; g++) begin
+    for (int g = 0; g < 8; g++) begin
       level1[2*g]   = csa_sum(pp_aligned[3*g], pp_aligned[3*g+1], pp_aligned[3*g+2]);
       level1[2*g+1] = csa_carry(pp_aligned[3*g], pp_aligned[3*g+1], pp_aligned[3*g+2]);
     end
 
-    for (int g = 0; g < 2; g++) begin
+    for (int g = 0; g < 5; g++) begin
       level2[2*g]   = csa_sum(level1[3*g], level1[3*g+1], level1[3*g+2]);
       level2[2*g+1] = csa_carry(level1[3*g], level1[3*g+1], level1[3*g+2]);
     end
-    level2[4] = level1[6];
-    level2[5] = level1[7];
+    level2[10] = level1[15];
 
-    for (int g = 0; g < 2; g++) begin
+    for (int g = 0; g < 3; g++) begin
       level3[2*g]   = csa_sum(level2[3*g], level2[3*g+1], level2[3*g+2]);
       level3[2*g+1] = csa_carry(level2[3*g], level2[3*g+1], level2[3*g+2]);
+    end
+    level3[6] = level2[9];
+    level3[7] = level2[10];
+
+    for (int g = 0; g < 2; g++) begin
+      level4[2*g]   = csa_sum(level3[3*g], level3[3*g+1], level3[3*g+2]);
+      level4[2*g+1] = csa_carry(level3[3*g], level3[3*g+1], level3[3*g+2]);
+    end
+    level4[4] = level3[6];
+    level4[5] = level3[7];
+
+    for (int g = 0; g < 2; g++) begin
+      level5[2*g]   = csa_sum(level4[3*g], level4[3*g+1], level4[3*g+2]);
+      level5[2*g+1] = csa_carry(level4[3*g], level4[3*g+1], level4[3*g+2]);
     end
   end
 
   always_ff @(posedge clk) begin
-    red4_q <= level3;
+    red4_q <= level5;
   end
 
   // four to three to two
   always_comb begin
-    level4[0] = csa_sum(red4_q[0], red4_q[1], red4_q[2]);
-    level4[1] = csa_carry(red4_q[0], red4_q[1], red4_q[2]);
-    level4[2] = red4_q[3];
-    level5[0] = csa_sum(level4[0], level4[1], level4[2]);
-    level5[1] = csa_carry(level4[0], level4[1], level4[2]);
+    level6[0] = csa_sum(red4_q[0], red4_q[1], red4_q[2]);
+    level6[1] = csa_carry(red4_q[0], red4_q[1], red4_q[2]);
+    level6[2] = red4_q[3];
+    level7[0] = csa_sum(level6[0], level6[1], level6[2]);
+    level7[1] = csa_carry(level6[0], level6[1], level6[2]);
   end
 
   always_ff @(posedge clk) begin
-    red_sum_q   <= level5[0];
-    red_carry_q <= level5[1];
+    red_sum_q   <= level7[0];
+    red_carry_q <= level7[1];
   end
 
   // ==========================================================================

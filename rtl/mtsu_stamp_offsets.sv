@@ -85,8 +85,11 @@ module mtsu_stamp_offsets
     map_status_q[1] <= map_status_q[0];
   end
 
+  // Two 16-bit segments, because the operand select ahead of a 24-bit
+  // segment left no margin at the slow corner.
   mtsu_stamp_add #(
-    .WIDTH(OFS_W)
+    .WIDTH(OFS_W),
+    .SEG_W(OFS_W / 2)
   ) u_mapped (
     .clk(clk),
     .a  (in_t_last),
@@ -334,7 +337,8 @@ module mtsu_stamp_offsets
   end
 
   mtsu_stamp_add #(
-    .WIDTH(OFS_W)
+    .WIDTH(OFS_W),
+    .SEG_W(OFS_W / 2)
   ) u_err (
     .clk(clk),
     .a  (walk3_sum_q),
