@@ -69,11 +69,17 @@ def unit_tests(path):
     return tests
 
 
+# A top-level row may end with tb_top parameters beyond the port count and
+# deskew depth, written NAME=value without a plus, and each set of them gets
+# its own build.
 def top_tests(path, flists, model):
     tests = []
     for row in read_list(path):
         name, ports, depth, seed = row[:4]
-        params = ["NPORTS=" + ports, "DESKEW=" + depth]
+        extra = [arg for arg in row[4:] if re.fullmatch(r"[A-Z_]+=\S+", arg)]
+        params = ["NPORTS=" + ports, "DESKEW=" + depth] + extra
+        key = "tb_top_p%s_d%s" % (ports, depth)
+        key += "".join("_" + arg.replace("=", "").lower() for arg in extra)
         tests.append({
             "name": "%s_p%s_d%s_s%s" % (name, ports, depth, seed),
             "base": name,
@@ -82,8 +88,9 @@ def top_tests(path, flists, model):
             "sources": model,
             "params": params,
             "seed": seed,
-            "plusargs": ["+TEST=" + name, "+SEED=" + seed] + row[4:],
-            "key": "tb_top_p%s_d%s" % (ports, depth),
+            "plusargs": ["+TEST=" + name, "+SEED=" + seed] +
+                        [arg for arg in row[4:] if arg not in extra],
+            "key": key,
             "init": "2",
         })
     return tests
@@ -323,7 +330,7 @@ def main():
 
     flists = ["rtl/mtsu.f", "dv/tb/tb_top.f"]
     model = ["dv/model/mtsu_model.c", "dv/model/mtsu_model_ref.c",
-             "dv/model/mtsu_model_servo.c"]
+             "dv/model/mtsu_model_servo.c", "dv/model/mtsu_model_fcs.c"]
     tests = unit_tests(os.path.join(ROOT, "dv/tests/unit.txt"))
     tests += top_tests(os.path.join(ROOT, "dv/tests/list.txt"), flists, model)
     if args.only:

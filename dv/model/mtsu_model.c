@@ -9,6 +9,7 @@
 #include <string.h>
 
 #include "mtsu_model.h"
+#include "mtsu_model_fcs.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -25,6 +26,7 @@ extern "C" {
 #define MAX_WINDOWS   32
 #define MAX_DIRECTED  256
 #define MAX_OFFSETS   64
+#define CUT_BYTES     16
 #define EPOCHS        65536
 #define FRAC_PER_NS   65536.0
 #define TWO_PI        6.283185307179586
@@ -52,6 +54,10 @@ typedef struct {
   int       lane;
   double    wire;
   int       flags;
+  int       fails_whole;
+  int       fails_cut;
+  long long first_block;
+  long long last_block;
 } frame_t;
 
 typedef struct {
@@ -64,6 +70,12 @@ typedef struct {
   long long first;
   long long last;
 } span_t;
+
+/* descrambled aggregate blocks that one data bit error reaches */
+typedef struct {
+  long long first;
+  long long last;
+} hit_t;
 
 typedef struct {
   int epoch;
@@ -90,6 +102,7 @@ typedef struct {
   uint64_t  scrambler;
   block_t   ring[RING_ROUNDS][MTSU_MODEL_PCS];
   long long next_round;
+  long long block_now;
   uint8_t   bip[MTSU_MODEL_PCS];
   int       marker_flip[MTSU_MODEL_PCS];
 
@@ -118,6 +131,8 @@ typedef struct {
   span_t    loss[MTSU_MODEL_PHYS][MAX_LOSS];
   int       loss_count[MTSU_MODEL_PHYS];
   long long loss_after_start_words;
+  hit_t     hits[MTSU_MODEL_PHYS * MAX_FLIPS];
+  int       hit_count;
 
   /* frames */
   frame_t  *frames;
@@ -560,21 +575,6 @@ int mtsu_model_deepest_lane(int port)
  * Block encoding
  * ========================================================================== */
 
-static uint64_t crc32_bytes(const uint8_t *data, int len)
-{
-  uint32_t crc = 0xFFFFFFFFu;
-  int i;
-  int b;
-
-  for (i = 0; i < len; i++) {
-    crc ^= data[i];
-    for (b = 0; b < 8; b++) {
-      crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1u)));
-    }
-  }
-  return ~crc & 0xFFFFFFFFu;
-}
-
 static block_t idle_block(void)
 {
   block_t b;
@@ -666,7 +666,7 @@ static void frame_new(port_t *p, int len, long long round, int lane, int options
 {
   frame_t *f;
   int i;
-  uint64_t crc;
+  uint32_t fcs;
 
   if (p->frame_count == p->frame_alloc) {
     p->frame_alloc = p->frame_alloc ? 2 * p->frame_alloc : 1024;
@@ -679,11 +679,15 @@ static void frame_new(port_t *p, int len, long long round, int lane, int options
     f->data[i] = (uint8_t)rng_next(&p->rng);
   }
   if (len >= 4) {
-    crc = crc32_bytes(f->data, len - 4);
+    fcs = mtsu_fcs_of(f->data, len - 4);
     for (i = 0; i < 4; i++) {
-      f->data[len - 4 + i] = (uint8_t)(crc >> (8 * i));
+      f->data[len - 4 + i] = (uint8_t)(fcs >> (8 * i));
     }
   }
+  f->fails_whole = mtsu_fcs_fails(f->data, len);
+  f->fails_cut = mtsu_fcs_fails(f->data, len < CUT_BYTES ? len : CUT_BYTES);
+  f->first_block = p->block_now;
+  f->last_block = -1;
   f->round = round;
   f->lane = lane;
   f->wire = round_time(p, round) + lane * MTSU_MODEL_AGG_NS;
@@ -738,6 +742,7 @@ static block_t aggregate_block(port_t *p, int port, long long round, int lane)
 
     if (p->frame_options & (MTSU_DIR_ERR_AFTER_START | MTSU_DIR_TERM_EMPTY)) {
       p->in_frame = 0;
+      f->last_block = p->block_now;
       p->gap_left = p->frame_gap;
       if (p->frame_options & MTSU_DIR_TERM_EMPTY) {
         b.hdr = HDR_CTRL;
@@ -746,8 +751,9 @@ static block_t aggregate_block(port_t *p, int port, long long round, int lane)
       }
       return error_block();
     }
-    if ((p->frame_options & MTSU_DIR_ERR_MID) && p->frame_pos >= 16) {
+    if ((p->frame_options & MTSU_DIR_ERR_MID) && p->frame_pos >= CUT_BYTES) {
       p->in_frame = 0;
+      f->last_block = p->block_now;
       p->gap_left = p->frame_gap;
       return error_block();
     }
@@ -767,6 +773,7 @@ static block_t aggregate_block(port_t *p, int port, long long round, int lane)
     }
     p->frame_pos += left;
     p->in_frame = 0;
+    f->last_block = p->block_now;
     p->gap_left = p->frame_gap;
     return b;
   }
@@ -853,6 +860,7 @@ static void round_generate(port_t *p, int port)
       b.payload = scramble(&p->scrambler, b.payload);
       row[k] = b;
       p->bip[k] = bip_fold(p->bip[k], &row[k]);
+      p->block_now++;
     }
   }
   p->next_round++;
@@ -893,6 +901,27 @@ void mtsu_model_marker_error(int port, int pcs_lane, int bit)
   port_of(port, __func__)->marker_flip[pcs_lane] = bit;
 }
 
+/* The descrambler carries an inverted payload bit of aggregate block B into
+ * the bits 39 and 58 places later, so blocks B and B + 1 may change. A sync
+ * header bit spoils its own block only. */
+static void flip_add(port_t *p, int phys, long long n)
+{
+  int k = p->slot_pcs[phys][n % MTSU_MODEL_SLOTS];
+  long long b = n / MTSU_MODEL_SLOTS - p->skew[k];
+  long long round = b / BLOCK_BITS;
+  int bit = (int)(b % BLOCK_BITS);
+  long long block = (round - round / model_interval - 1) * MTSU_MODEL_PCS + k;
+  hit_t *h = &p->hits[p->hit_count];
+
+  p->flips[phys][p->flip_count[phys]++] = n;
+  if (b < 0 || round % model_interval == 0) {
+    return;
+  }
+  h->first = block;
+  h->last = bit < 2 ? block : (block * 64 + (bit - 2) + 58) / 64;
+  p->hit_count++;
+}
+
 void mtsu_model_bit_error(int port, int phys, int count)
 {
   port_t *p = port_of(port, __func__);
@@ -900,7 +929,28 @@ void mtsu_model_bit_error(int port, int phys, int count)
 
   for (i = 0; i < count && p->flip_count[phys] < MAX_FLIPS; i++) {
     long long n = (p->word[phys] + 16) * 64 + rng_range(&p->rng, 0, 64 * 1024);
-    p->flips[phys][p->flip_count[phys]++] = n;
+    flip_add(p, phys, n);
+  }
+}
+
+/* Payload bits only, outside marker rounds, so block lock and marker lock
+ * never see the error. */
+void mtsu_model_data_bit_error(int port, int phys, int count)
+{
+  port_t *p = port_of(port, __func__);
+  int i;
+
+  for (i = 0; i < count && p->flip_count[phys] < MAX_FLIPS; i++) {
+    long long n;
+    long long b;
+    int k;
+
+    do {
+      n = (p->word[phys] + 16) * 64 + rng_range(&p->rng, 0, 64 * 1024);
+      k = p->slot_pcs[phys][n % MTSU_MODEL_SLOTS];
+      b = n / MTSU_MODEL_SLOTS - p->skew[k];
+    } while (b < 0 || b % BLOCK_BITS < 2 || (b / BLOCK_BITS) % model_interval == 0);
+    flip_add(p, phys, n);
   }
 }
 
@@ -1007,24 +1057,37 @@ int mtsu_model_frame_len(int port, int index)
     return 0;
   }
   if (f->flags & MTSU_FR_ERR) {
-    return 16;
+    return CUT_BYTES;
   }
   return f->len > p->deliver_max ? p->deliver_max : f->len;
 }
 
+/* Bit errors make a frame's bytes unknown. Otherwise the delivered bytes are
+ * known, and so is the outcome of their FCS check. */
 int mtsu_model_frame_flags(int port, int index)
 {
   const port_t *p = port_of(port, __func__);
   const frame_t *f = &p->frames[index];
+  long long last = f->last_block < 0 ? p->block_now : f->last_block;
   int flags = f->flags;
   int i;
 
   if (!(flags & (MTSU_FR_CANCEL | MTSU_FR_ERR)) && f->len > p->deliver_max) {
     flags |= MTSU_FR_TRUNC | MTSU_FR_ERR;
   }
+  if (!(flags & MTSU_FR_CANCEL)) {
+    if ((flags & MTSU_FR_TRUNC) || ((flags & MTSU_FR_ERR) ? f->fails_cut : f->fails_whole)) {
+      flags |= MTSU_FR_FCS | MTSU_FR_ERR;
+    }
+  }
   for (i = 0; i < p->window_count; i++) {
     if (f->wire >= p->windows[i][0] && f->wire <= p->windows[i][1]) {
       flags |= MTSU_FR_LOOSE;
+    }
+  }
+  for (i = 0; i < p->hit_count; i++) {
+    if (p->hits[i].last >= f->first_block && p->hits[i].first <= last) {
+      flags |= MTSU_FR_HIT;
     }
   }
   return flags;
@@ -1233,385 +1296,6 @@ int mtsu_model_pps_code(double t_ns, int epoch, int period, int step)
   }
   code = floor(rest * FRAC_PER_NS / (double)step);
   return code > 255.0 ? 255 : (int)code;
-}
-
-/* ==========================================================================
- * PPS output
- * ========================================================================== */
-
-/* Exact model of the PPS output of sections 7.2 and 7.4, edge by edge, in
- * units of 2^-40 ns. The time base is (n - start) x rate at edge n and the
- * time of day is the time base plus the sum of the landed steps, which
- * holds while the rate stays at one value. */
-
-typedef __int128 pps_wide_t;
-
-#define PPS_FRAC_BITS      40
-#define PPS_LAND_EDGES     58
-#define PPS_REPLACE_CYCLES 33
-#define PPS_DEFER_CYCLES   36
-#define PPS_WIDTH_LEAD     14
-#define PPS_RESET_SKIP     200
-#define PPS_MAX_WRITES     256
-#define PPS_MAX_SEARCHES   64
-#define PPS_MAX_EVENTS     8192
-
-typedef struct {
-  long long edge;
-  long long value;
-} pps_write_t;
-
-typedef struct {
-  long long  begin;
-  long long  period;
-  int        for_step;
-  int        cancelled;
-  pps_wide_t delta;
-} pps_search_t;
-
-typedef struct {
-  long long  release;
-  long long  start;
-  long long  rate;
-  long long  edge;
-  pps_wide_t offset;
-  long long  period;
-  long long  last_begun_period;
-  long long  last_step;
-  long long  period_due[PPS_MAX_SEARCHES];
-  int        period_due_count;
-  int        high;
-  pps_wide_t fall_tb;
-
-  pps_write_t  writes[3][PPS_MAX_WRITES];
-  int          write_count[3];
-  pps_search_t searches[PPS_MAX_SEARCHES];
-  int          search_count;
-
-  long long  event_edge[PPS_MAX_EVENTS];
-  int        event_level[PPS_MAX_EVENTS];
-  int        event_code[PPS_MAX_EVENTS];
-  int        event_count;
-  int        ambiguous;
-} pps_model_t;
-
-static pps_model_t pps;
-static const long long pps_reset_value[3] = {1000000000LL, 100000LL, 0x28FLL};
-
-void mtsu_pps_model_start(long long release_edge, long long rate)
-{
-  memset(&pps, 0, sizeof(pps));
-  pps.release = release_edge;
-  pps.start = release_edge;
-  pps.rate = rate;
-  pps.edge = release_edge - 1;
-  pps.period = pps_reset_value[MTSU_PPS_PERIOD];
-  pps.last_begun_period = -1;
-  pps.last_step = -1000000;
-}
-
-/* first edge at which the time base has advanced, from a snapshot of the
- * visible time base (48.16) taken at edge n */
-long long mtsu_pps_model_anchor(long long n, long long tb_visible)
-{
-  pps_wide_t scaled = (pps_wide_t)tb_visible << (PPS_FRAC_BITS - 16);
-  long long  cycles = (long long)((scaled + pps.rate - 1) / pps.rate);
-
-  pps.start = n - cycles;
-  return pps.start;
-}
-
-static long long pps_reg_at(int reg, long long edge)
-{
-  long long value = pps_reset_value[reg];
-  int i;
-
-  for (i = 0; i < pps.write_count[reg]; i++) {
-    if (pps.writes[reg][i].edge <= edge) {
-      value = pps.writes[reg][i].value;
-    }
-  }
-  return value;
-}
-
-/* a register write taking effect at edge w */
-void mtsu_pps_model_write(int reg, long long edge, long long value)
-{
-  if (reg < 0 || reg > 2 || pps.write_count[reg] == PPS_MAX_WRITES) {
-    return;
-  }
-  pps.writes[reg][pps.write_count[reg]].edge = edge;
-  pps.writes[reg][pps.write_count[reg]].value = value;
-  pps.write_count[reg]++;
-  if (reg == MTSU_PPS_PERIOD && pps.period_due_count < PPS_MAX_SEARCHES) {
-    long long begin = edge + 1;
-
-    if (begin >= pps.last_step + 1 && begin <= pps.last_step + PPS_DEFER_CYCLES) {
-      begin = pps.last_step + PPS_DEFER_CYCLES + 1;
-    }
-    pps.period_due[pps.period_due_count++] = begin;
-  }
-}
-
-static void pps_begin(long long cycle, int for_step, pps_wide_t delta)
-{
-  pps_search_t *s;
-  int i;
-
-  for (i = 0; i < pps.search_count; i++) {
-    pps_search_t *old = &pps.searches[i];
-
-    if (!old->for_step && !old->cancelled && cycle > old->begin &&
-        cycle - old->begin <= PPS_REPLACE_CYCLES) {
-      old->cancelled = 1;
-    }
-  }
-  if (pps.search_count == PPS_MAX_SEARCHES) {
-    return;
-  }
-  s = &pps.searches[pps.search_count++];
-  s->begin = cycle;
-  s->period = pps_reg_at(MTSU_PPS_PERIOD, cycle - 1);
-  s->for_step = for_step;
-  s->cancelled = 0;
-  s->delta = delta;
-  pps.last_begun_period = s->period;
-}
-
-/* a step requested at edge s (the ISSUE write taking effect), signed */
-void mtsu_pps_model_step(long long edge, int neg, long long sec, long long ns)
-{
-  pps_wide_t amount = ((pps_wide_t)sec * 1000000000 + ns) << PPS_FRAC_BITS;
-  int        i;
-
-  pps.last_step = edge;
-  for (i = 0; i < pps.period_due_count; i++) {
-    if (pps.period_due[i] >= edge + 1 && pps.period_due[i] <= edge + PPS_DEFER_CYCLES) {
-      pps.period_due[i] = edge + PPS_DEFER_CYCLES + 1;
-    }
-  }
-  if (pps.search_count < PPS_MAX_SEARCHES) {
-    pps_search_t *s = &pps.searches[pps.search_count];
-
-    /* begun in cycle s + 1, once the edges before it are modelled */
-    s->begin = -(edge + 1);
-    s->delta = neg ? -amount : amount;
-    s->for_step = 1;
-    s->cancelled = 0;
-    pps.search_count++;
-  }
-}
-
-static pps_wide_t pps_tb(long long n)
-{
-  return n > pps.start ? (pps_wide_t)(n - pps.start) * pps.rate : 0;
-}
-
-static void pps_event(long long n, int level, int code)
-{
-  if (pps.event_count < PPS_MAX_EVENTS) {
-    pps.event_edge[pps.event_count] = n;
-    pps.event_level[pps.event_count] = level;
-    pps.event_code[pps.event_count] = code;
-    pps.event_count++;
-  }
-}
-
-static void pps_edge(long long n)
-{
-  pps_wide_t tb;
-  pps_wide_t tod;
-  pps_wide_t step;
-  pps_wide_t tick;
-  pps_wide_t period;
-  int        fell = 0;
-  int        i;
-
-  /* searches that begin in the cycle ending at edge n */
-  if (n == pps.release) {
-    pps_begin(n, 0, 0);
-  }
-  for (i = 0; i < pps.search_count; i++) {
-    pps_search_t *s = &pps.searches[i];
-
-    if (s->for_step && s->begin == -n) {
-      pps_search_t copy = *s;
-      int j;
-
-      /* keep begin order, so drop the placeholder and append */
-      for (j = i; j + 1 < pps.search_count; j++) {
-        pps.searches[j] = pps.searches[j + 1];
-      }
-      pps.search_count--;
-      pps_begin(n, 1, copy.delta);
-      i--;
-    }
-  }
-  for (i = 0; i < pps.period_due_count; i++) {
-    if (pps.period_due[i] == n &&
-        pps_reg_at(MTSU_PPS_PERIOD, n - 1) != pps.last_begun_period) {
-      pps_begin(n, 0, 0);
-    }
-    if (pps.period_due[i] <= n) {
-      pps.period_due[i--] = pps.period_due[--pps.period_due_count];
-    }
-  }
-
-  /* searches that land on edge n, then drop the finished ones */
-  for (i = 0; i < pps.search_count; i++) {
-    pps_search_t *s = &pps.searches[i];
-
-    if (s->begin > 0 && !s->cancelled && s->begin + PPS_LAND_EDGES == n) {
-      pps.period = s->period;
-      pps.offset += s->delta;
-    }
-  }
-  for (i = 0; i < pps.search_count; i++) {
-    if (pps.searches[i].begin > 0 && pps.searches[i].begin + PPS_LAND_EDGES <= n) {
-      pps.searches[i] = pps.searches[pps.search_count - 1];
-      pps.search_count--;
-      i--;
-    }
-  }
-
-  /* time of day at edge n and its advance to edge n + 1 */
-  tb = pps_tb(n);
-  tod = tb + pps.offset;
-  step = n >= pps.start ? pps.rate : 0;
-
-  if (pps.high && tb < pps.fall_tb && pps.fall_tb <= tb + step) {
-    pps.high = 0;
-    fell = 1;
-  }
-
-  period = (pps_wide_t)pps.period << PPS_FRAC_BITS;
-  if (period > 0 && step > 0) {
-    pps_wide_t whole = tod >= 0 ? tod / period : -((-tod + period - 1) / period);
-
-    tick = (whole + 1) * period;
-    if (tick <= tod + step && !pps.high) {
-      long long  width = pps_reg_at(MTSU_PPS_WIDTH, n - PPS_WIDTH_LEAD);
-      long long  delay = pps_reg_at(MTSU_PPS_DELAY, n - PPS_WIDTH_LEAD);
-      pps_wide_t rest = tick - tod;
-      long long  code = delay > 0 ? (long long)(rest / ((pps_wide_t)delay << 24)) : 255;
-
-      if (code > 255) {
-        code = 255;
-      }
-      pps.high = 1;
-      pps.fall_tb = tb + rest + ((pps_wide_t)width << PPS_FRAC_BITS);
-      if (n < pps.release + PPS_RESET_SKIP) {
-        pps.ambiguous++;
-      }
-      pps_event(n, fell ? 2 : 1, (int)code);
-      fell = 0;
-    }
-  }
-  if (fell) {
-    pps_event(n, 0, 0);
-  }
-}
-
-/* model every edge up to and including edge n */
-void mtsu_pps_model_run(long long n)
-{
-  while (pps.edge < n) {
-    pps.edge++;
-    pps_edge(pps.edge);
-  }
-}
-
-/* Look-ahead on a copy of the model with no further writes or steps. The
- * tests use it to place a request on a chosen edge. */
-static pps_model_t pps_saved;
-
-/* time of day at a future edge n, ns with 16 fraction bits */
-long long mtsu_pps_model_peek_tod(long long n)
-{
-  long long value;
-
-  pps_saved = pps;
-  mtsu_pps_model_run(n);
-  value = mtsu_pps_model_tod(n);
-  pps = pps_saved;
-  return value;
-}
-
-/* the edge n at or after from where ToD(n) < tick <= ToD(n) + rate, for a
- * tick in whole ns, or -1 if the time of day passes it otherwise */
-long long mtsu_pps_model_peek_reach(long long from, long long tick_ns)
-{
-  pps_wide_t tick = (pps_wide_t)tick_ns << PPS_FRAC_BITS;
-  long long  found = -1;
-  long long  n;
-
-  pps_saved = pps;
-  mtsu_pps_model_run(from - 1);
-  for (n = from; n < from + 4000000; n++) {
-    pps_wide_t tod;
-
-    mtsu_pps_model_run(n);
-    tod = pps_tb(n) + pps.offset;
-    if (tod < tick && tick <= tod + pps.rate) {
-      found = n;
-      break;
-    }
-    if (tod >= tick) {
-      break;
-    }
-  }
-  pps = pps_saved;
-  return found;
-}
-
-/* the first rise of pps_out at or after edge from, or -1 */
-long long mtsu_pps_model_peek_rise(long long from, long long limit)
-{
-  long long found = -1;
-  int       i;
-
-  pps_saved = pps;
-  mtsu_pps_model_run(from + limit);
-  for (i = 0; i < pps.event_count; i++) {
-    if (pps.event_edge[i] >= from && pps.event_level[i] != 0) {
-      found = pps.event_edge[i];
-      break;
-    }
-  }
-  pps = pps_saved;
-  return found;
-}
-
-/* Transitions of pps_out: level 1 a rise, 0 a fall, 2 a rise on the edge
- * of the previous fall, where pps_out stays high */
-int mtsu_pps_model_events(void)
-{
-  return pps.event_count;
-}
-
-void mtsu_pps_model_event(int i, long long *edge, int *level, int *code)
-{
-  *edge = pps.event_edge[i];
-  *level = pps.event_level[i];
-  *code = pps.event_code[i];
-}
-
-/* time of day at edge n in ns with 16 fraction bits, as the design shows it */
-long long mtsu_pps_model_tod(long long n)
-{
-  pps_wide_t tod = pps_tb(n) + pps.offset;
-
-  return (long long)(tod >> 24);
-}
-
-long long mtsu_pps_model_period(void)
-{
-  return pps.period;
-}
-
-int mtsu_pps_model_ambiguous(void)
-{
-  return pps.ambiguous;
 }
 
 #ifdef __cplusplus

@@ -28,6 +28,8 @@ extern "C" {
 #define MTSU_FR_LOOSE          0x08
 #define MTSU_FR_AFTER_TERM     0x10
 #define MTSU_FR_MARKER_GAP     0x20
+#define MTSU_FR_FCS            0x40
+#define MTSU_FR_HIT            0x80
 
 /* directed frame options */
 #define MTSU_DIR_ERR_AFTER_START 0x01
@@ -81,6 +83,7 @@ void   mtsu_model_directed(int port, int len, int gap, int options);
 void   mtsu_model_set_max_len(int port, int max_len);
 void   mtsu_model_marker_error(int port, int pcs_lane, int bit);
 void   mtsu_model_bit_error(int port, int phys, int count);
+void   mtsu_model_data_bit_error(int port, int phys, int count);
 void   mtsu_model_lane_loss(int port, int phys, int blocks);
 void   mtsu_model_loose_window(int port, double from_ns, double to_ns);
 void   mtsu_model_loose_close(int port, double to_ns);

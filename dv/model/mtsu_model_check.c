@@ -9,6 +9,7 @@
 #include <string.h>
 
 #include "mtsu_model.h"
+#include "mtsu_model_fcs.h"
 
 #define WORDS      48000
 #define BITS       (WORDS * 64)
@@ -31,6 +32,7 @@ typedef struct {
   uint8_t  data[2048];
   double   wire;
   int      lane;
+  int      round;
   int      err;
   int      cancel;
 } rx_frame_t;
@@ -129,6 +131,7 @@ int main(int argc, char **argv)
 {
   int seed = argc > 1 ? atoi(argv[1]) : 1;
   double ppm = argc > 2 ? atof(argv[2]) : 80.0;
+  int bit_errors = argc > 3 ? atoi(argv[3]) : 0;
   int l;
   int s;
   int k;
@@ -144,6 +147,8 @@ int main(int argc, char **argv)
   int markers_checked = 0;
   int frames_matched = 0;
   int model_index = 0;
+  int hit_frames = 0;
+  int hit_altered = 0;
   double worst = 0.0;
 
   mtsu_model_init(1, seed);
@@ -163,8 +168,11 @@ int main(int argc, char **argv)
   printf("skew %.3f ns (%.2f blocks), period %.6f ns\n", mtsu_model_skew_ns(0),
          mtsu_model_skew_ns(0) / 12.8, period);
 
-  /* lane words */
+  /* lane words, with data bit errors spread over the run when asked */
   for (c = 0; c < WORDS; c++) {
+    if (bit_errors > 0 && c % (WORDS / bit_errors) == 1000 && c < WORDS - 2000) {
+      mtsu_model_data_bit_error(0, (c / (WORDS / bit_errors)) % 4, 1);
+    }
     for (l = 0; l < 4; l++) {
       int valid;
       uint64_t w = (uint64_t)mtsu_model_lane_word(0, l, &valid);
@@ -216,7 +224,7 @@ int main(int argc, char **argv)
       if ((i - sl->first_marker) % INTERVAL == 0 && i > sl->first_marker) {
         uint8_t bip3 = (uint8_t)(sl->payload[i] >> 24);
         uint8_t bip7 = (uint8_t)(sl->payload[i] >> 56);
-        if (bip3 != bip || bip7 != (uint8_t)~bip) {
+        if ((bip3 != bip || bip7 != (uint8_t)~bip) && bit_errors == 0) {
           fail("BIP", k, i);
         }
         markers_checked++;
@@ -268,17 +276,17 @@ int main(int argc, char **argv)
       }
       type = bytes[0];
       if (sl->hdr[idx] == 2) {
-        if (open >= 0) {
+        if (open >= 0 && rx[open].len + 8 <= (int)sizeof(rx[open].data)) {
           memcpy(&rx[open].data[rx[open].len], bytes, 8);
           rx[open].len += 8;
         }
       } else if (sl->hdr[idx] != 1) {
         fail("sync header", k, idx);
       } else if (type == 0x78) {
-        if (bytes[1] != 0x55 || bytes[7] != 0xD5) {
+        if ((bytes[1] != 0x55 || bytes[7] != 0xD5) && bit_errors == 0) {
           fail("preamble", k, idx);
         }
-        if (open >= 0) {
+        if (open >= 0 && bit_errors == 0) {
           fail("start inside frame", k, idx);
         }
         if (rx_count < MAX_FRAMES) {
@@ -286,6 +294,7 @@ int main(int argc, char **argv)
           memset(&rx[open], 0, sizeof(rx[open]));
           rx[open].wire = w + 0.64 * k;
           rx[open].lane = k;
+          rx[open].round = round;
         }
       } else if (type == 0x1E) {
         if (out >> 8 != 0 && open >= 0) {
@@ -301,8 +310,13 @@ int main(int argc, char **argv)
         static const uint8_t term[8] = { 0x87, 0x99, 0xAA, 0xB4, 0xCC, 0xD2, 0xE1, 0xFF };
         for (t = 0; t < 8 && term[t] != type; t++) {
         }
-        if (t == 8) {
+        if (t == 8 && bit_errors == 0) {
           fail("block type", type, idx);
+        } else if (t == 8) {
+          if (open >= 0) {
+            rx[open].err = 1;
+            open = -1;
+          }
         } else if (open >= 0) {
           memcpy(&rx[open].data[rx[open].len], &bytes[1], (size_t)t);
           rx[open].len += t;
@@ -316,7 +330,63 @@ int main(int argc, char **argv)
   }
 
   /* compare with the model's frames */
-  for (i = 0; i < rx_count; i++) {
+  if (bit_errors > 0) {
+    int next_rx = 0;
+
+    /* Frames are found by their start block. A frame that no bit error
+     * reached must arrive whole and pass its FCS check. */
+    for (model_index = 0; model_index < mtsu_model_frame_count(0); model_index++) {
+      int flags = mtsu_model_frame_flags(0, model_index);
+      int len = mtsu_model_frame_len(0, model_index);
+      long long r = mtsu_model_frame_round(0, model_index);
+      int lane = mtsu_model_frame_lane(0, model_index);
+      int found = -1;
+      int same = 0;
+
+      if (r < 2 || r >= rounds - 8 || (flags & MTSU_FR_CANCEL)) {
+        continue;
+      }
+      while (next_rx < rx_count && (rx[next_rx].round < r ||
+                                    (rx[next_rx].round == r && rx[next_rx].lane < lane))) {
+        next_rx++;
+      }
+      if (next_rx >= rx_count - 1) {
+        break;
+      }
+      if (rx[next_rx].round == r && rx[next_rx].lane == lane) {
+        found = next_rx;
+      }
+      if (found >= 0 && rx[found].len == len && !rx[found].cancel) {
+        int q;
+        same = 1;
+        for (q = 0; q < len; q++) {
+          if (rx[found].data[q] != (uint8_t)((uint64_t)mtsu_model_frame_qword(0, model_index, q / 8) >> (8 * (q % 8)))) {
+            same = 0;
+          }
+        }
+      }
+      if (flags & MTSU_FR_HIT) {
+        hit_frames++;
+        hit_altered += !same;
+        if (found >= 0 && !same && !rx[found].err && !mtsu_fcs_fails(rx[found].data, rx[found].len)) {
+          fail("altered frame passes its FCS check", found, model_index);
+        }
+        continue;
+      }
+      if (!same || rx[found].err != ((flags & MTSU_FR_ERR) != 0)) {
+        fail("frame without a bit error", model_index, found);
+      } else if (((flags & MTSU_FR_FCS) != 0) != mtsu_fcs_fails(rx[found].data, rx[found].len)) {
+        fail("FCS prediction", model_index, found);
+      }
+      frames_matched++;
+    }
+    printf("bit errors %d, frames reached %d, altered or lost %d\n", bit_errors, hit_frames,
+           hit_altered);
+    if (hit_altered == 0) {
+      fail("no frame altered by the bit errors", 0, 0);
+    }
+  }
+  for (i = 0; i < rx_count && bit_errors == 0; i++) {
     int flags;
     int len;
     double err;
@@ -337,8 +407,13 @@ int main(int argc, char **argv)
     if (((flags & MTSU_FR_CANCEL) != 0) != (rx[i].cancel != 0)) {
       fail("cancel flag", i, model_index);
     }
-    if (((flags & MTSU_FR_ERR) != 0) != (rx[i].err != 0)) {
+    if (((flags & MTSU_FR_ERR) != 0) != (rx[i].err != 0 || mtsu_fcs_fails(rx[i].data, rx[i].len)) &&
+        !(flags & MTSU_FR_CANCEL)) {
       fail("error flag", i, model_index);
+    }
+    if (!(flags & MTSU_FR_CANCEL) &&
+        ((flags & MTSU_FR_FCS) != 0) != mtsu_fcs_fails(rx[i].data, rx[i].len)) {
+      fail("FCS prediction", i, model_index);
     }
     if (!(flags & MTSU_FR_CANCEL)) {
       int q;

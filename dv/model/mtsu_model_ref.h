@@ -122,6 +122,24 @@ double mtsu_model_ref_offset(void);
 double mtsu_model_ref_true_offset(void);
 double mtsu_model_ref_true_ns(void);
 
+/* ==========================================================================
+ * PPS output rate
+ * ========================================================================== */
+
+/* rate registers of mtsu_pps_model_write, beside those of mtsu_model.h,
+ * with RATE and NOMINAL as 44-bit words */
+#define MTSU_PPS_RATE          3
+#define MTSU_PPS_NOMINAL       4
+#define MTSU_PPS_LIMIT         5
+
+/* applied rate R(n) at edge n, ns per cycle with 40 fraction bits */
+long long mtsu_pps_model_rate(long long n);
+
+/* moves the last rate change to the edge that gives the visible time base
+ * (48.16) at edge n, searched from first to last, or returns -1 */
+long long mtsu_pps_model_rate_align(long long n, long long tb_visible, long long first,
+                                    long long last);
+
 #ifdef __cplusplus
 }
 #endif

@@ -83,6 +83,99 @@ module mtsu_tb_axil
     busy = 1'b0;
   endtask
 
+  // Two writes whose handshakes fall gap cycles apart (1 or more), so they
+  // take effect gap edges apart. The second is presented before the first
+  // has its response, which the write buffering of the slave allows.
+  task automatic write_pair(input logic [15:0] addr_first, input logic [31:0] data_first,
+                            input logic [15:0] addr_second, input logic [31:0] data_second,
+                            input int gap, output logic [1:0] resp_first,
+                            output logic [1:0] resp_second);
+    logic [1:0] resp[2];
+    bit         aw_done;
+    bit         w_done;
+    int         n;
+    int         wait_cycles;
+
+    acquire();
+    @(posedge clk);
+    req.bready <= 1'b1;
+    fork
+      // requests
+      begin
+        for (int i = 0; i < 2; i++) begin
+          aw_done = 0;
+          w_done = 0;
+          n = 0;
+          req.awaddr <= i == 0 ? addr_first : addr_second;
+          req.awprot <= '0;
+          req.wdata  <= i == 0 ? data_first : data_second;
+          req.wstrb  <= 4'hf;
+          if (i == 0 || gap > 1) begin
+            req.awvalid <= 1'b1;
+            req.wvalid  <= 1'b1;
+          end
+          while (!(aw_done && w_done)) begin
+            bit aw_now;
+            bit w_now;
+
+            @(negedge clk);
+            aw_now = req.awvalid && rsp.awready === 1'b1;
+            w_now = req.wvalid && rsp.wready === 1'b1;
+            if (aw_now) begin
+              last_aw_ns = $realtime - CORE_PERIOD_NS / 2.0;
+            end
+            @(posedge clk);
+            aw_done |= aw_now;
+            w_done |= w_now;
+            if (i == 0 && gap == 1 && aw_now != w_now) begin
+              $fatal(1, "write pair: address and data of the first write accepted apart");
+            end
+
+            // The valids stay high into the second write, because a
+            // deassertion and a new assertion on one edge lost the second
+            // write's valid in Verilator.
+            if (!(aw_done && w_done && i == 0 && gap == 1)) begin
+              if (aw_now) begin
+                req.awvalid <= 1'b0;
+              end
+              if (w_now) begin
+                req.wvalid <= 1'b0;
+              end
+            end
+            if (++n > TIMEOUT) begin
+              $fatal(1, "register write to %h timed out", i == 0 ? addr_first : addr_second);
+            end
+          end
+          if (i == 0) begin
+            repeat (gap - 1) @(posedge clk);
+          end
+        end
+      end
+
+      // responses, in order
+      begin
+        wait_cycles = 0;
+        for (int i = 0; i < 2; i++) begin
+          forever begin
+            @(negedge clk);
+            if (rsp.bvalid === 1'b1) begin
+              resp[i] = rsp.bresp;
+              break;
+            end
+            if (++wait_cycles > TIMEOUT) begin
+              $fatal(1, "register write response %0d of a pair timed out", i);
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join
+    resp_first = resp[0];
+    resp_second = resp[1];
+    req.bready <= 1'b0;
+    busy = 1'b0;
+  endtask
+
   task automatic read(input logic [15:0] addr, output logic [31:0] data,
                       output logic [1:0] resp);
     int n = 0;

@@ -25,6 +25,11 @@ module mtsu_tb_cover
   localparam int EV_TRUNCATED  = 4;
   localparam int EV_PARITY     = 5;
 
+  localparam int EV_FCS_PASS      = 0;
+  localparam int EV_FCS_FAIL      = 1;
+  localparam int EV_FCS_EMPTY_END = 2;
+  localparam int EV_FCS_TRUNC     = 3;
+
   localparam int EV_NEW_EPOCH  = 0;
   localparam int EV_ROLLOVER   = 1;
 
@@ -70,6 +75,15 @@ module mtsu_tb_cover
       bins dropped    = {EV_DROPPED};
       bins truncated  = {EV_TRUNCATED};
       bins parity     = {EV_PARITY};
+    }
+  endgroup
+
+  covergroup cg_fcs with function sample (int kind);
+    cp_event: coverpoint kind {
+      bins pass      = {EV_FCS_PASS};
+      bins fail      = {EV_FCS_FAIL};
+      bins empty_end = {EV_FCS_EMPTY_END};
+      bins truncated = {EV_FCS_TRUNC};
     }
   endgroup
 
@@ -122,6 +136,7 @@ module mtsu_tb_cover
   cg_start      start_cover = new();
   cg_end        end_cover = new();
   cg_frame      frame_cover = new();
+  cg_fcs        fcs_cover = new();
   cg_stamp      stamp_cover = new();
   cg_stamp_time stamp_time_cover = new();
   cg_port       port_cover = new();
@@ -184,6 +199,9 @@ module mtsu_tb_cover
           if (beat.tuser.trunc === 1'b1) begin
             frame_cover.sample(EV_TRUNCATED);
           end
+          if (beat.tuser.trunc === 1'b1 && beat.tuser[TUSER_FCS] === 1'b1) begin
+            fcs_cover.sample(EV_FCS_TRUNC);
+          end
         end
       end
     end
@@ -201,6 +219,23 @@ module mtsu_tb_cover
   int seen_marker_gap[NPORTS] = '{default: 0};
   int seen_cancelled[NPORTS] = '{default: 0};
   int seen_dropped[NPORTS] = '{default: 0};
+
+  // frame check results, counted by the probes bound to every unit
+  int seen_fcs_pass = 0;
+  int seen_fcs_fail = 0;
+  int seen_fcs_empty_end = 0;
+
+  always @(negedge clk) begin
+    for (; seen_fcs_pass < fcs_unit_pass; seen_fcs_pass++) begin
+      fcs_cover.sample(EV_FCS_PASS);
+    end
+    for (; seen_fcs_fail < fcs_unit_fail; seen_fcs_fail++) begin
+      fcs_cover.sample(EV_FCS_FAIL);
+    end
+    for (; seen_fcs_empty_end < fcs_unit_empty_end; seen_fcs_empty_end++) begin
+      fcs_cover.sample(EV_FCS_EMPTY_END);
+    end
+  end
 
   always @(negedge clk) begin
     for (int p = 0; p < NPORTS; p++) begin

@@ -43,6 +43,8 @@ package mtsu_tb_pkg;
                                                        input int bit_idx);
   import "DPI-C" function void mtsu_model_bit_error(input int port, input int phys,
                                                     input int count);
+  import "DPI-C" function void mtsu_model_data_bit_error(input int port, input int phys,
+                                                         input int count);
   import "DPI-C" function void mtsu_model_lane_loss(input int port, input int phys,
                                                     input int blocks);
   import "DPI-C" function void mtsu_model_loose_window(input int port, input real from_ns,
@@ -78,6 +80,9 @@ package mtsu_tb_pkg;
                                                    input int period, input int offset);
   import "DPI-C" function int mtsu_model_pps_code(input real t_ns, input int epoch,
                                                   input int period, input int step);
+  import "DPI-C" function int mtsu_model_fcs_word(input int crc, input longint data,
+                                                  input int bytes);
+  import "DPI-C" function int mtsu_model_fcs_pass(input int crc, input int length);
 
   // ==========================================================================
   // Constants
@@ -91,6 +96,15 @@ package mtsu_tb_pkg;
   localparam int FR_LOOSE  = 8;
   localparam int FR_AFTER_TERM = 16;
   localparam int FR_MARKER_GAP = 32;
+  localparam int FR_FCS    = 64;
+  localparam int FR_HIT    = 128;
+  localparam int FR_UNSURE = FR_LOOSE | FR_HIT;
+
+  // TUSER bits by position, so the checks do not depend on the field names
+  localparam int TUSER_STAMP_MSB = 111;
+  localparam int TUSER_ERR       = 112;
+  localparam int TUSER_FCS       = 114;
+  localparam int FCS_INIT        = 32'hFFFFFFFF;
 
   localparam int DIR_ERR_AFTER_START  = 1;
   localparam int DIR_LOSS_AFTER_START = 2;
@@ -145,6 +159,10 @@ package mtsu_tb_pkg;
   localparam logic [15:0] P_RESYNC_CNT    = 16'h25C;
   localparam logic [15:0] P_PERR_CNT      = 16'h260;
   localparam logic [15:0] P_STAMP_INV_CNT = 16'h264;
+  localparam logic [15:0] P_FCS_ERR_CNT   = 16'h268;
+
+  // IRQ_STATUS bit of a port's FCS source
+  localparam int IRQ_FCS = 5;
 
   function automatic logic [15:0] port_reg(int port, logic [15:0] offset);
     return 16'(16'h1000 * (port + 1)) + offset;
@@ -174,6 +192,12 @@ package mtsu_tb_pkg;
 
   class mtsu_scoreboard;
 
+    // model frames searched past the first one that must arrive
+    localparam int SEARCH = 64;
+
+    // model frames tried for an altered frame of the same length
+    localparam int LENGTH_SEARCH = 4;
+
     int  port;
     int  next;
     bit  allow_drop;
@@ -191,6 +215,15 @@ package mtsu_tb_pkg;
     int  garbage_clean;
     int  err_frames;
     int  trunc_frames;
+    int  fcs_frames;
+    int  fcs_model;
+    int  altered;
+    int  err_base;
+    int  fcs_base;
+
+    // Parity errors in the frame buffer change bytes after the check, so
+    // such a frame may carry err without fcs.
+    bit  read_parity;
 
     int  measured;
     int  within_400;
@@ -198,6 +231,7 @@ package mtsu_tb_pkg;
     int  n_valid;
     int  n_degraded;
     int  n_invalid;
+    int  n_invalid_issued;
     real worst_ns;
     real worst_valid_ns;
     real sum_ns;
@@ -205,11 +239,7 @@ package mtsu_tb_pkg;
     real first_valid_after_ns;
     real watch_from_ns;
 
-    // delivery window for frames that match nothing sent, and the wire time
-    // from which every stamp must be usable
-    bit  garbage_window;
-    real garbage_from_ns;
-    real garbage_to_ns;
+    // wire time from which every stamp must be usable
     real strict_from_ns;
 
     // cover counts
@@ -239,7 +269,6 @@ package mtsu_tb_pkg;
       worst_valid_ns = 0.0;
       first_valid_after_ns = -1.0;
       watch_from_ns = 1e18;
-      garbage_window = 0;
       strict_from_ns = 1e18;
     endfunction
 
@@ -263,12 +292,41 @@ package mtsu_tb_pkg;
       return 1;
     endfunction
 
+    // bits in which a delivered frame differs from model frame index
+    function automatic int bit_errors(ref beat_t beats[$], input int index, input int len);
+      int count = 0;
+
+      for (int q = 0; q < (len + 7) / 8; q++) begin
+        longint unsigned e = longint'(mtsu_model_frame_qword(port, index, q));
+        logic [63:0] got = beats[q / 4].tdata[64 * (q % 4) +: 64];
+        for (int b = 0; b < 8 && 8 * q + b < len; b++) begin
+          count += $countones(got[8 * b +: 8] ^ e[8 * b +: 8]);
+        end
+      end
+      return count;
+    endfunction
+
+    // model CRC of the delivered bytes
+    function automatic bit bytes_fail(ref beat_t beats[$], input int len);
+      int crc = FCS_INIT;
+
+      for (int q = 0; q < (len + 7) / 8; q++) begin
+        crc = mtsu_model_fcs_word(crc, longint'(beats[q / 4].tdata[64 * (q % 4) +: 64]),
+                                  (len - 8 * q < 8) ? len - 8 * q : 8);
+      end
+      return mtsu_model_fcs_pass(crc, len) == 0;
+    endfunction
+
     function automatic void check_frame(ref beat_t beats[$]);
       int     len = 0;
       int     flags;
       int     index;
       bit     err;
       bit     trunc;
+      bit     fcs;
+      bit     expect_fcs;
+      bit     by_length;
+      bit     unsure;
       tuser_t first;
       real    error_ns;
       string  id;
@@ -277,8 +335,9 @@ package mtsu_tb_pkg;
 
       // beat shape
       first = beats[0].tuser;
-      err = beats[beats.size() - 1].tuser.err;
+      err = beats[beats.size() - 1].tuser[TUSER_ERR];
       trunc = beats[beats.size() - 1].tuser.trunc;
+      fcs = beats[beats.size() - 1].tuser[TUSER_FCS];
       foreach (beats[i]) begin
         int keep = $countones(beats[i].tkeep);
         bit last = (i == beats.size() - 1);
@@ -294,18 +353,50 @@ package mtsu_tb_pkg;
         if (beats[i].tlast !== last) begin
           tb_error($sformatf("port %0d: TLAST on beat %0d", port, i));
         end
-        if (i > 0 && beats[i].tuser[111:0] !== '0 && !last) begin
-          tb_error($sformatf("port %0d: TUSER not zero on beat %0d", port, i));
+        if (i > 0 && beats[i].tuser[TUSER_STAMP_MSB:0] !== '0) begin
+          tb_error($sformatf("port %0d: stamp fields not zero on beat %0d", port, i));
         end
-        if (beats[i].tuser.rsvd !== '0) begin
+        if (!last && beats[i].tuser[TUSER_FCS:TUSER_ERR] !== '0) begin
+          tb_error($sformatf("port %0d: err, trunc or fcs set on beat %0d of %0d", port, i,
+                             beats.size()));
+        end
+        if (beats[i].tuser[$bits(tuser_t)-1:TUSER_FCS+1] !== '0) begin
           tb_error($sformatf("port %0d: TUSER reserved bits set", port));
         end
       end
 
-      // next expected frame, skipping cancelled, lost and dropped frames
+      // frame check sequence, against the model CRC of the delivered bytes
+      expect_fcs = trunc || bytes_fail(beats, len);
+      if (err) begin
+        err_frames++;
+      end
+      if (trunc) begin
+        trunc_frames++;
+      end
+      if (fcs) begin
+        fcs_frames++;
+      end
+      if (expect_fcs) begin
+        fcs_model++;
+      end
+      if (fcs != expect_fcs && !(read_parity && err && !fcs)) begin
+        tb_error($sformatf("port %0d: frame of %0d bytes (trunc %0d) with fcs %0d, the model's check of its bytes gives %0d",
+                           port, len, trunc, fcs, expect_fcs));
+      end
+      if (fcs && (!err || first.status != STAT_INVALID)) begin
+        tb_error($sformatf("port %0d: frame of %0d bytes with fcs, err %0d and stamp status %0d",
+                           port, len, err, first.status));
+      end
+
+      // Next expected frame, skipping cancelled, lost and dropped frames. The
+      // search goes on a little past the first frame that must arrive, so a
+      // lost frame is reported once and pairing resumes after it.
       found = -1;
       strict = -1;
-      for (int i = next; i < mtsu_model_frame_count(port); i++) begin
+      by_length = 0;
+      unsure = allow_err;
+      for (int i = next; i < mtsu_model_frame_count(port) && (strict < 0 || i < strict + SEARCH);
+           i++) begin
         flags = mtsu_model_frame_flags(port, i);
         if ((flags & FR_CANCEL) != 0) begin
           continue;
@@ -314,58 +405,102 @@ package mtsu_tb_pkg;
           found = i;
           break;
         end
-        // An altered frame pairs by length only where its stamp fits too.
-        if (allow_err && err && len == mtsu_model_frame_len(port, i)) begin
-          real candidate_ns;
-          candidate_ns = mtsu_model_stamp_error(port, i, longint'(first.sec), int'(first.ns),
-                                                int'(first.frac), int'(first.epoch));
-          if (first.status == STAT_INVALID ||
-              (candidate_ns < 0 ? -candidate_ns : candidate_ns) <= pair_bound_ns) begin
-            $display("port %0d frame %0d: delivered with err and altered content", port, i);
-            found = i;
-            break;
-          end
+        if (strict >= 0) begin
+          continue;
         end
-        if ((flags & FR_LOOSE) == 0 && !allow_drop) begin
+        if ((flags & FR_UNSURE) != 0) begin
+          unsure = 1;
+        end else if (!allow_drop) begin
           strict = i;
-          break;
         end
       end
+
+      // A frame read with parity errors from the frame buffer passed its
+      // check as written, so it pairs with a frame of its own length whose
+      // bytes it keeps but for at most one bit per beat, since the test flips
+      // one bit of every buffer word.
+      // Frames dropped while the buffer was full may lie between, so the
+      // search reaches as far as the main one, up to the first frame that
+      // must arrive.
+      for (int i = next; found < 0 && read_parity && err && !fcs &&
+           i < mtsu_model_frame_count(port) && i < next + SEARCH && (strict < 0 || i <= strict);
+           i++) begin
+        real candidate_ns;
+        int  flips;
+
+        flags = mtsu_model_frame_flags(port, i);
+        if ((flags & FR_CANCEL) != 0 || len != mtsu_model_frame_len(port, i)) begin
+          continue;
+        end
+        flips = bit_errors(beats, i, len);
+        candidate_ns = mtsu_model_stamp_error(port, i, longint'(first.sec), int'(first.ns),
+                                              int'(first.frac), int'(first.epoch));
+        if (flips <= beats.size() && (first.status == STAT_INVALID ||
+                                      (candidate_ns < 0 ? -candidate_ns : candidate_ns) <= pair_bound_ns)) begin
+          $display("port %0d frame %0d: delivered with err, %0d bits flipped in %0d beats",
+                   port, i, flips, beats.size());
+          found = i;
+          by_length = 1;
+        end
+      end
+
+      // An altered frame of the right length pairs with one of the next few
+      // frames where their bytes are unknown and it failed its check, or
+      // where parity errors may have altered it and its stamp fits.
+      for (int i = next, tried = 0; found < 0 && err && !(read_parity && !fcs) &&
+           i < mtsu_model_frame_count(port) &&
+           tried < LENGTH_SEARCH && (strict < 0 || i <= strict); i++) begin
+        real candidate_ns;
+
+        flags = mtsu_model_frame_flags(port, i);
+        if ((flags & FR_CANCEL) != 0) begin
+          continue;
+        end
+        // Frames held in the frame buffer while TREADY is low may all be
+        // dropped, so with read-side parity only frames that must arrive
+        // count toward the search.
+        if ((flags & FR_UNSURE) == 0 || !read_parity) begin
+          tried++;
+        end
+        if (len != mtsu_model_frame_len(port, i)) begin
+          continue;
+        end
+        candidate_ns = mtsu_model_stamp_error(port, i, longint'(first.sec), int'(first.ns),
+                                              int'(first.frac), int'(first.epoch));
+        if ((fcs && first.status == STAT_INVALID && (flags & FR_UNSURE) != 0) ||
+            (allow_err && (first.status == STAT_INVALID ||
+                           (candidate_ns < 0 ? -candidate_ns : candidate_ns) <= pair_bound_ns))) begin
+          $display("port %0d frame %0d: delivered with err and altered content", port, i);
+          found = i;
+          by_length = 1;
+        end
+      end
+
+      // A frame that matches nothing sent must carry err and fcs with an
+      // invalid stamp, and only where the model cannot predict the bytes.
       if (found < 0) begin
-        if (garbage_window && $realtime >= garbage_from_ns && $realtime <= garbage_to_ns) begin
-          if (err) begin
-            garbage++;
-          end else begin
-            garbage_clean++;
-          end
-          return;
-        end
-        if (garbage_window && err) begin
-          tb_error($sformatf("port %0d: frame of %0d bytes with err that matches no frame sent, delivered outside %.1f to %.1f ns",
-                             port, len, garbage_from_ns, garbage_to_ns));
-        end
-        if (strict >= 0) begin        end else if (strict >= 0) begin
-          tb_error($sformatf("port %0d: frame %0d (%0d bytes, wire %.3f ns) does not match the delivered frame of %0d bytes",
-                             port, strict, mtsu_model_frame_len(port, strict),
-                             mtsu_model_frame_wire(port, strict), len));
-          for (int i = next; i <= strict; i++) begin
-            mtsu_model_frame_release(port, i);
-          end
-          next = strict + 1;
-        end else if (!err) begin
-          garbage_clean++;
-          tb_error($sformatf("port %0d: delivered frame of %0d bytes matches no frame sent and has no err",
-                             port, len));
-        end else begin
+        if (err && fcs && first.status == STAT_INVALID && unsure) begin
           garbage++;
+          altered++;
+        end else begin
+          garbage_clean++;
+          tb_error($sformatf("port %0d: delivered frame of %0d bytes (err %0d, fcs %0d, status %0d) matches no frame sent%s",
+                             port, len, err, fcs, first.status,
+                             (strict >= 0) ? $sformatf(", next expected frame %0d (%0d bytes, wire %.3f ns)",
+                                                       strict, mtsu_model_frame_len(port, strict),
+                                                       mtsu_model_frame_wire(port, strict)) : ""));
         end
         return;
+      end
+      if (strict >= 0 && found > strict) begin
+        tb_error($sformatf("port %0d: frames %0d to %0d missing before frame %0d (wire %.3f ns)",
+                           port, strict, found - 1, found, mtsu_model_frame_wire(port, strict)));
       end
       for (int i = next; i < found; i++) begin
         flags = mtsu_model_frame_flags(port, i);
         if ((flags & FR_CANCEL) != 0) begin
           cancelled++;
-        end else if ((flags & FR_LOOSE) != 0) begin
+        end else if ((flags & FR_UNSURE) != 0) begin
           loose_missing++;
         end else begin
           dropped++;
@@ -380,18 +515,14 @@ package mtsu_tb_pkg;
       id = $sformatf("port %0d frame %0d", port, index);
 
       // length and flags
-      if (err) begin
-        err_frames++;
-      end
-      if (trunc) begin
-        trunc_frames++;
-      end
-      if ((flags & FR_LOOSE) != 0) begin
-        if (!err && len != mtsu_model_frame_len(port, index)) begin
-          tb_error($sformatf("%s: %0d bytes without err, expected %0d", id, len,
-                             mtsu_model_frame_len(port, index)));
+      if (by_length || len != mtsu_model_frame_len(port, index)) begin
+        altered++;
+        if (!(read_parity && err) && (!err || !fcs || first.status != STAT_INVALID)) begin
+          tb_error($sformatf("%s: %0d bytes that differ from the %0d sent, with err %0d, fcs %0d and stamp status %0d",
+                             id, len, mtsu_model_frame_len(port, index), err, fcs, first.status));
         end
-      end else begin
+      end
+      if ((flags & FR_UNSURE) == 0) begin
         if (len != mtsu_model_frame_len(port, index)) begin
           tb_error($sformatf("%s: %0d bytes, expected %0d", id, len,
                              mtsu_model_frame_len(port, index)));
@@ -401,6 +532,9 @@ package mtsu_tb_pkg;
         end
         if (trunc != ((flags & FR_TRUNC) != 0)) begin
           tb_error($sformatf("%s: trunc %0d, expected %0d", id, trunc, (flags & FR_TRUNC) != 0));
+        end
+        if (fcs != ((flags & FR_FCS) != 0) && !allow_err) begin
+          tb_error($sformatf("%s: fcs %0d, expected %0d", id, fcs, (flags & FR_FCS) != 0));
         end
       end
 
@@ -435,14 +569,21 @@ package mtsu_tb_pkg;
       case (first.status)
         STAT_VALID: n_valid++;
         STAT_DEGRADED: n_degraded++;
-        STAT_INVALID: n_invalid++;
+        STAT_INVALID: begin
+          n_invalid++;
+          if (!fcs) begin
+            n_invalid_issued++;
+          end
+        end
         default: tb_error($sformatf("%s: stamp status %0d", id, first.status));
       endcase
+      if (first.status != STAT_INVALID &&
+          (error_ns < 0 ? -error_ns : error_ns) > bound_valid_ns) begin
+        tb_error($sformatf("%s: %s stamp off by %.3f ns (wire %.3f ns, epoch %0d)", id,
+                           (first.status == STAT_VALID) ? "valid" : "degraded", error_ns,
+                           mtsu_model_frame_wire(port, index), first.epoch));
+      end
       if (first.status == STAT_VALID) begin
-        if ((error_ns < 0 ? -error_ns : error_ns) > bound_valid_ns) begin
-          tb_error($sformatf("%s: valid stamp off by %.3f ns (wire %.3f ns, epoch %0d)", id,
-                             error_ns, mtsu_model_frame_wire(port, index), first.epoch));
-        end
         if ((error_ns < 0 ? -error_ns : error_ns) > worst_valid_ns) begin
           worst_valid_ns = error_ns < 0 ? -error_ns : error_ns;
         end
@@ -457,7 +598,7 @@ package mtsu_tb_pkg;
           first.status != STAT_INVALID && (error_ns < 0 ? -error_ns : error_ns) > pair_bound_ns) begin
         tb_error($sformatf("%s: stamp off by %.3f ns, not the frame's own stamp", id, error_ns));
       end
-      if (mtsu_model_frame_wire(port, index) > settle_ns && (flags & FR_LOOSE) == 0) begin
+      if (mtsu_model_frame_wire(port, index) > settle_ns && (flags & FR_UNSURE) == 0) begin
         real a = error_ns < 0 ? -error_ns : error_ns;
         measured++;
         if (a <= 0.4) within_400++;
@@ -489,7 +630,7 @@ package mtsu_tb_pkg;
 
       for (int i = next; i < mtsu_model_frame_count(port); i++) begin
         int flags = mtsu_model_frame_flags(port, i);
-        if ((flags & (FR_CANCEL | FR_LOOSE)) == 0) begin
+        if ((flags & (FR_CANCEL | FR_UNSURE)) == 0) begin
           count++;
         end
       end
@@ -499,6 +640,8 @@ package mtsu_tb_pkg;
     function automatic void report();
       $display("port %0d: delivered %0d, cancelled %0d, dropped %0d, lost in fault windows %0d, err %0d, trunc %0d, unmatched with err %0d",
                port, delivered, cancelled, dropped, loose_missing, err_frames, trunc_frames, garbage);
+      $display("port %0d: fcs %0d, failing by the model's check %0d, altered %0d", port,
+               fcs_frames, fcs_model, altered);
       $display("port %0d: stamps valid %0d, degraded %0d, invalid %0d, worst valid error %.3f ns",
                port, n_valid, n_degraded, n_invalid, worst_valid_ns);
       if (measured > 0) begin
@@ -521,6 +664,11 @@ package mtsu_tb_pkg;
 
   mtsu_scoreboard scoreboards[MAX_PORTS];
   int             ready_mode[MAX_PORTS];
+
+  // results at the ports of every frame check unit
+  int             fcs_unit_pass;
+  int             fcs_unit_fail;
+  int             fcs_unit_empty_end;
 
   // ==========================================================================
   // Cover report

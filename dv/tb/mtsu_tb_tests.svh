@@ -344,9 +344,6 @@
     t_marker = mtsu_model_next_marker_time(0, 5, t_slip);
     mtsu_model_set_skew(0, 5, (DESKEW / 2 + 5) * 66);
     loose_around(0, t_slip, t_slip + 1e9);
-    scoreboards[0].garbage_window = 1'b1;
-    scoreboards[0].garbage_from_ns = t_slip;
-    scoreboards[0].garbage_to_ns = t_marker + 12.8 * real'(DESKEW) + 3000.0;
     $display("%0t PCS lane 5 of port 0 slipped at %.1f ns, next marker position %.1f ns",
              $realtime, t_slip, t_marker);
 
@@ -361,10 +358,10 @@
     wait_valid_after(0, $realtime, 4.0 * interval_ns(), recovery);
     mtsu_model_loose_close(0, scoreboards[0].first_valid_after_ns);
     scoreboards[0].strict_from_ns = scoreboards[0].first_valid_after_ns;
-    $display("port 0 realigned, valid stamps from %.1f ns (%.2f us after the marker position), %0d frames matched nothing sent",
+    $display("port 0 realigned, valid stamps from %.1f ns (%.2f us after the marker position), %0d frames altered, %0d failed their FCS check",
              scoreboards[0].first_valid_after_ns,
              (scoreboards[0].first_valid_after_ns - t_marker) / 1000.0,
-             scoreboards[0].garbage + scoreboards[0].garbage_clean);
+             scoreboards[0].altered, scoreboards[0].fcs_frames);
     #(3.0 * interval_ns());
     drain(50000.0);
   endtask
@@ -408,6 +405,36 @@
     $display("port 0: %0d cancels counted, %0d expected", value, scoreboards[0].cancelled);
     if (value != scoreboards[0].cancelled) begin
       tb_error("cancel counter does not match the cancelled frames");
+    end
+  endtask
+
+  // Data bit errors keep their sync headers, so the PCS sees nothing and only
+  // the FCS check marks the frames they reach. The descrambler turns each
+  // line bit error into three payload bit errors.
+  task automatic test_fcs_bit_errors();
+    int rounds = 8;
+    int sizes[2][2] = '{'{64, 64}, '{128, 1518}};
+
+    set_ready(READY_ONE_IN_FOUR);
+    bring_up();
+    foreach (sizes[phase]) begin
+      traffic_all(1, sizes[phase][0], sizes[phase][1], 0, 0);
+      #3000.0;
+      for (int r = 0; r < rounds; r++) begin
+        for (int p = 0; p < NPORTS; p++) begin
+          mtsu_model_data_bit_error(p, (r + p) % LANES, 2);
+        end
+        #4000.0;
+      end
+    end
+    drain(50000.0);
+    for (int p = 0; p < NPORTS; p++) begin
+      $display("port %0d: %0d frames altered by bit errors, %0d failed their FCS check, %0d lost, %0d delivered",
+               p, scoreboards[p].altered, scoreboards[p].fcs_frames,
+               scoreboards[p].loose_missing, scoreboards[p].delivered);
+      if (scoreboards[p].fcs_frames == 0) begin
+        tb_error($sformatf("port %0d: no frame failed its FCS check", p));
+      end
     end
   endtask
 
@@ -472,6 +499,7 @@
       $fatal(1, "TEST FAILED: RAM hooks are not connected, so parity errors cannot be injected");
     end
     scoreboards[0].allow_err = 1'b1;
+    scoreboards[0].read_parity = frame_ram;
     set_ready(READY_RANDOM);
     bring_up();
     traffic_all(1, 64, 512, 1, 3);
@@ -916,6 +944,8 @@
     for (int p = 0; p < NPORTS; p++) begin
       scoreboards[p].count_base = scoreboards[p].delivered + scoreboards[p].garbage +
                                   scoreboards[p].garbage_clean;
+      scoreboards[p].err_base = scoreboards[p].err_frames;
+      scoreboards[p].fcs_base = scoreboards[p].fcs_model;
       scoreboards[p].have_last = 1'b0;
     end
     anchor_tod();
@@ -934,6 +964,7 @@
   `include "mtsu_tb_tests_servo.svh"
   `include "mtsu_tb_tests_pps.svh"
   `include "mtsu_tb_tests_time.svh"
+  `include "mtsu_tb_tests_fcs.svh"
 
   // The reference, servo and PPS output tests run in processes of their own.
   // A simulator that inlines tasks into their caller's process then builds
@@ -951,6 +982,9 @@
   bit    group_time_go = 1'b0;
   bit    group_time_done = 1'b0;
   bit    group_time_found = 1'b0;
+  bit    group_fcs_go = 1'b0;
+  bit    group_fcs_done = 1'b0;
+  bit    group_fcs_found = 1'b0;
 
   initial begin
     wait (group_ref_go);
@@ -976,6 +1010,12 @@
     group_time_done = 1'b1;
   end
 
+  initial begin
+    wait (group_fcs_go);
+    run_fcs_test(group_test, group_fcs_found);
+    group_fcs_done = 1'b1;
+  end
+
   // ==========================================================================
   // Selection
   // ==========================================================================
@@ -991,6 +1031,7 @@
       "deskew_limit":        test_deskew_limit();
       "frames_65":           test_frames_65();
       "block_slip":          test_block_slip();
+      "fcs_bit_errors":      test_fcs_bit_errors();
       "start_then_error":    test_start_then_error();
       "fault_after_start":   test_fault_after_start();
       "buffer_full":         test_buffer_full();
@@ -1027,6 +1068,11 @@
           wait (group_time_done);
         end
         if (!group_ref_found && !group_servo_found && !group_pps_found && !group_time_found) begin
+          group_fcs_go = 1'b1;
+          wait (group_fcs_done);
+        end
+        if (!group_ref_found && !group_servo_found && !group_pps_found && !group_time_found &&
+            !group_fcs_found) begin
           $fatal(1, "unknown test %s", name);
         end
       end

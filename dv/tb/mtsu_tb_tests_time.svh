@@ -542,16 +542,27 @@
   endtask
 
   // Mailbox commits of +3,000 ns, each with a software step k edges from
-  // the sample's handshake. The register port takes one write at a time,
-  // so requests within 4 edges of the MBX_SEQ write are left out.
+  // the sample's handshake, over every edge from 58 edges before the
+  // MBX_SEQ write to the edge before the servo step would be issued. The
+  // register port takes one write per cycle, so the ISSUE write never
+  // takes effect on the edge of the MBX_SEQ write, and writes within 3
+  // edges of each other are sent as a pair. A sample taken before the
+  // request decides a step that the request cancels, and a sample taken
+  // at or after it is stale (interface specification, sections 8.4 and
+  // 8.7). The servo may take a sample a few cycles late, so the outcome
+  // is judged on the handshake that came.
   task automatic tt_sweep_mailbox();
-    longint m;
-    longint h;
-    longint delta;
-    longint latency;
-    int     k_list[$];
-    int     servo_before;
-    int     sign = -1;
+    longint      m;
+    longint      h;
+    longint      delta;
+    longint      latency;
+    int          k_list[$];
+    int          servo_before;
+    int          sign = -1;
+    int          near = 0;
+    int          stale_seen = 0;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
 
     tt_servo_setup(1, 1, 0.0, 0.0, 10_000.0);
     reg_write(R_SRV_MBX_OFS_LO, 32'(3_000 * 65536));
@@ -575,35 +586,58 @@
     servo_before = servo_steps;
 
     for (int k = -(int'(delta) + 58); k < int'(latency); k++) begin
-      if (k + delta > -4 && k + delta < 4) begin
-        continue;
-      end
-      if (k < -(int'(delta) + 50) || k > -12 || k % 7 == 0) begin
+      if (k + delta != 0) begin
         k_list.push_back(k);
       end
     end
     foreach (k_list[i]) begin
       longint w;
+      longint gap;
+      bit     stale;
 
+      reg_read(R_SERVO_STALE_CNT, stale_before);
       @(negedge clk);
       tt_load_step(sign * 3_000);
       m = longint'(core_cycles) + 100;
       h = m + delta;
       w = h + k_list[i];
+      gap = w > m ? w - m : m - w;
       servo_mbx_seq++;
-      if (w < m) begin
-        tt_issue_at(sign * 3_000, w);
+      u_tod_mon.expect_step(sign < 0, 0, 3_000);
+      if (gap < 4) begin
+        near++;
+        if (w < m) begin
+          tt_write_pair_at(R_STEP_CTRL, {30'h0, sign < 0, 1'b1}, R_SRV_MBX_SEQ,
+                           32'(servo_mbx_seq), w, int'(gap));
+        end else begin
+          tt_write_pair_at(R_SRV_MBX_SEQ, 32'(servo_mbx_seq), R_STEP_CTRL,
+                           {30'h0, sign < 0, 1'b1}, m, int'(gap));
+        end
+      end else if (w < m) begin
+        tt_write_at(R_STEP_CTRL, {30'h0, sign < 0, 1'b1}, w);
         tt_write_at(R_SRV_MBX_SEQ, 32'(servo_mbx_seq), m);
       end else begin
         tt_write_at(R_SRV_MBX_SEQ, 32'(servo_mbx_seq), m);
-        tt_issue_at(sign * 3_000, w);
+        tt_write_at(R_STEP_CTRL, {30'h0, sign < 0, 1'b1}, w);
+      end
+      if (tt_steps.size() == 0 || tt_steps[$].at_edge != w) begin
+        tb_error($sformatf("step not requested at edge %0d", w));
       end
       tt_wait_edge((w > h ? w : h) + 200);
-      $display("software step %0d edges from the mailbox handshake at edge %0d, which came at edge %0d",
-               k_list[i], h, servo_mbx_handshake);
-      if (servo_mbx_handshake != h) begin
-        tb_error($sformatf("mailbox sample handshake at edge %0d, %0d expected",
-                           servo_mbx_handshake, h));
+
+      // the sample is stale when its handshake follows edge w or a later one
+      stale = servo_mbx_handshake >= w;
+      reg_read(R_SERVO_STALE_CNT, stale_after);
+      stale_seen += int'(stale_after - stale_before);
+      $display("software step %0d edges from the mailbox handshake at edge %0d, which came at edge %0d, %0d edges from the MBX_SEQ write: SERVO_STALE_CNT +%0d, %0d expected",
+               k_list[i], h, servo_mbx_handshake, w - m, stale_after - stale_before, stale);
+      if (servo_mbx_handshake < h || servo_mbx_handshake > h + 4) begin
+        tb_error($sformatf("mailbox sample handshake at edge %0d, %0d to %0d expected",
+                           servo_mbx_handshake, h, h + 4));
+      end
+      if (stale_after - stale_before != 32'(stale)) begin
+        tb_error($sformatf("software step %0d edges from the MBX_SEQ write: SERVO_STALE_CNT moved by %0d, %0d expected",
+                           w - m, stale_after - stale_before, stale));
       end
       if (servo_steps != servo_before) begin
         tb_error($sformatf("a servo step followed the software step %0d edges from the handshake",
@@ -613,6 +647,8 @@
       tt_servo_state($sformatf("mailbox sweep %0d", k_list[i]), 0);
       sign = -sign;
     end
+    $display("mailbox sweep: %0d requests, %0d of them within 3 edges of the MBX_SEQ write, %0d stale samples",
+             k_list.size(), near, stale_seen);
     tt_stale_check("mailbox sweep");
   endtask
 
@@ -732,6 +768,382 @@
   endtask
 
   // ==========================================================================
+  // Stale samples and the holdover timer
+  // ==========================================================================
+
+  longint tt_irq_rise = -1;
+  logic   tt_irq_q = 1'b0;
+
+  always @(negedge clk) begin
+    if (irq === 1'b1 && tt_irq_q !== 1'b1) begin
+      tt_irq_rise = longint'(core_cycles);
+    end
+    tt_irq_q = irq;
+  end
+
+  // REF_IRQ_STATUS cleared, then only the given events raise irq
+  task automatic tt_irq_only(input logic [31:0] mask);
+    reg_write(REF_IRQ_MASK, 32'h0);
+    reg_write(R_REF_IRQ_STAT, 32'h7FF);
+    reg_write(REF_IRQ_MASK, mask);
+    tt_irq_rise = -1;
+  endtask
+
+  task automatic tt_expect_state(input string name, input int state);
+    logic [31:0] data;
+
+    reg_read(R_SERVO_STATUS, data);
+    $display("%s: SERVO_STATUS.STATE %0d, %0d expected, model holdover %0d", name, data[1:0],
+             state, mtsu_servo_model_holdover());
+    if (int'(data[1:0]) != state) begin
+      tb_error($sformatf("%s: SERVO_STATUS.STATE %0d, %0d expected", name, data[1:0], state));
+    end
+    if (mtsu_servo_model_holdover() != int'(state == 3)) begin
+      tb_error($sformatf("%s: the model's holdover is %0d", name, mtsu_servo_model_holdover()));
+    end
+  endtask
+
+  // A mailbox commit placed at edge m, with the edge of its handshake
+  task automatic tt_commit_at(input longint m, output longint h);
+    longint seen_before = servo_mbx_handshake;
+
+    servo_mbx_seq++;
+    tt_write_at(R_SRV_MBX_SEQ, 32'(servo_mbx_seq), m);
+    tt_wait_edge(m + 40);
+    h = servo_mbx_handshake;
+    if (h == seen_before) begin
+      tb_error($sformatf("no mailbox sample taken after the commit at edge %0d", m));
+    end
+  endtask
+
+  // Mailbox source with SERVO_HOLDOVER of 40 us. After the last sample in
+  // time, a software step and a commit 58 edges after its request give a
+  // sample taken on the last edge before the landing, which is stale and
+  // must restart the holdover timer, so holdover follows that sample by
+  // 40 us and not the last sample in time. In holdover a second stale
+  // sample, committed on the edge after its step request, must not leave
+  // it, and the next sample after the landing does (interface
+  // specification, sections 8.6 and 8.7).
+  task automatic test_servo_stale_holdover();
+    longint      holdover_ns = 40_000;
+    longint      rate16 = TT_RATE16;
+    longint      hold_edges = (holdover_ns * 65536 + rate16 - 1) / rate16;
+    longint      period_edges = longint'(10_000.0 / CORE_PERIOD_NS + 0.5);
+    longint      m;
+    longint      h;
+    longint      h_good;
+    longint      h_stale;
+    longint      w;
+    longint      entered;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
+    logic [31:0] data;
+
+    tt_servo_setup(1, 2, 0.0, 0.0, 10_000.0);
+    reg_write(R_SRV_MBX_OFS_LO, 32'h0);
+    reg_write(R_SRV_MBX_OFS_HI, 32'h0);
+    reg_write(R_SERVO_HOLDOVER, 32'(holdover_ns));
+    tt_irq_only(32'(1 << IRQ_HOLD_ENTER));
+
+    // samples in time, one per interval
+    @(negedge clk);
+    m = longint'(core_cycles) + 100;
+    for (int i = 0; i < 4; i++) begin
+      tt_commit_at(m, h);
+      m += period_edges;
+    end
+    h_good = h;
+    tt_expect_state("samples in time", 1);
+
+    // a step, and a commit on the last edge before its landing
+    w = h_good + period_edges;
+    tt_load_step(100);
+    tt_issue_at(100, w);
+    reg_read(R_SERVO_STALE_CNT, stale_before);
+    tt_commit_at(w + TT_LAND_EDGES - 1, h_stale);
+    reg_read(R_SERVO_STALE_CNT, stale_after);
+    $display("step requested at edge %0d, commit at edge %0d, taken at edge %0d of the request",
+             w, w + TT_LAND_EDGES - 1, h_stale - w);
+    if (h_stale < w || h_stale >= w + TT_LAND_EDGES) begin
+      tb_error($sformatf("sample taken at edge %0d of the step request, before the landing expected",
+                         h_stale - w));
+    end
+    if (stale_after != stale_before + 1) begin
+      tb_error($sformatf("SERVO_STALE_CNT moved by %0d for a sample taken before the landing, 1 expected",
+                         stale_after - stale_before));
+    end
+
+    // holdover from the stale sample, not from the last sample in time
+    tt_wait_edge(h_good + hold_edges + 200);
+    $display("holdover due %0d edges after the last sample in time if the stale sample did not count",
+             hold_edges);
+    if (tt_irq_rise >= 0) begin
+      tb_error($sformatf("HOLD_ENTER raised irq %0d edges after the last sample in time, with a stale sample %0d edges after it",
+                         tt_irq_rise - h_good, h_stale - h_good));
+    end
+    tt_expect_state("after the timeout from the last sample in time", 1);
+    tt_wait_edge(h_stale + hold_edges + 200);
+    if (tt_irq_rise < 0) begin
+      tb_error("HOLD_ENTER not raised 40 us after the stale sample");
+    end else begin
+      // irq follows the event pulse by three cycles
+      entered = tt_irq_rise - 3;
+      $display("HOLD_ENTER on edge %0d after the stale sample, timeout %0d edges", entered - h_stale,
+               hold_edges);
+      if (entered < h_stale + hold_edges - 2 || entered > h_stale + hold_edges + 64) begin
+        tb_error($sformatf("HOLD_ENTER %0d edges after the stale sample, %0d to %0d expected",
+                           entered - h_stale, hold_edges - 2, hold_edges + 64));
+      end
+    end
+    tt_expect_state("after the timeout from the stale sample", 3);
+    servo_expect_count(R_SERVO_HOLD_CNT, 1, "SERVO_HOLD_CNT");
+
+    // in holdover, a stale sample before the landing leaves nothing
+    tt_irq_only(32'(1 << IRQ_HOLD_LEAVE));
+    tt_load_step(-100);
+    @(negedge clk);
+    w = longint'(core_cycles) + 20;
+    u_tod_mon.expect_step(1'b1, 0, 100);
+    servo_mbx_seq++;
+    tt_write_pair_at(R_STEP_CTRL, 32'h3, R_SRV_MBX_SEQ, 32'(servo_mbx_seq), w, 1);
+    tt_wait_edge(w + 40);
+    h = servo_mbx_handshake;
+    if (tt_steps.size() == 0 || tt_steps[$].at_edge != w) begin
+      tb_error($sformatf("step not requested at edge %0d", w));
+    end
+    if (h < w || h >= w + TT_LAND_EDGES) begin
+      tb_error($sformatf("sample taken %0d edges after the step request, before the landing expected",
+                         h - w));
+    end
+    tt_wait_edge(w + TT_LAND_EDGES + 100);
+    if (tt_irq_rise >= 0) begin
+      tb_error("a stale sample left holdover");
+    end
+    tt_expect_state("stale sample in holdover", 3);
+
+    // the next sample leaves it
+    tt_commit_at(w + TT_LAND_EDGES + 200, h);
+    tt_wait_edge(h + 100);
+    if (tt_irq_rise < 0) begin
+      tb_error("the first sample after the landing did not leave holdover");
+    end
+    tt_expect_state("sample after the landing", 1);
+    reg_read(R_REF_IRQ_STAT, data);
+    if (!data[IRQ_HOLD_LEAVE] || data[IRQ_HOLD_ENTER]) begin
+      tb_error($sformatf("REF_IRQ_STATUS %h, HOLD_LEAVE alone expected", data));
+    end
+    tt_stale_check("stale samples and holdover");
+    servo_expect_count(R_SERVO_HOLD_CNT, 1, "SERVO_HOLD_CNT");
+    servo_finish();
+  endtask
+
+  // ==========================================================================
+  // PPS output at the rate limit
+  // ==========================================================================
+
+  // Step amount in whole ns that brings the time of day at edge r to half
+  // the applied rate at r short of tick, so the tick rises on edge r
+  function automatic longint tt_rate_amount_for(input longint r, input longint tick_ns);
+    longint t = tt_tod_at(r);
+    longint gap = tick_ns * 65536 - (mtsu_pps_model_rate(r) >>> 24) / 2 - t;
+
+    return gap >= 0 ? (gap + 32768) / 65536 : -((-gap + 32768) / 65536);
+  endfunction
+
+  // A rate register write placed to take effect at edge w. The time of
+  // day must take the new applied rate on edge w + 32 (register map,
+  // section 5.2), so that ToD(w + 33) = ToD(w + 32) + R(w + 32) with the
+  // new rate. A snapshot after it gives the edge on which it really took
+  // it. With align set that edge is reported and the model follows it, so
+  // that later checks do not depend on it. Without align any other edge
+  // is an error.
+  task automatic tt_rate_write(input string name, input logic [15:0] addr,
+                               input logic [31:0] data, input bit align);
+    snap_t  s;
+    longint w;
+    longint n;
+    longint taken;
+
+    @(negedge clk);
+    w = longint'(core_cycles) + 4;
+    tt_write_at(addr, data, w);
+    tt_wait_edge(w + 80);
+    snapshot(s);
+    n = tt_edge_of(s.t_ns);
+    taken = mtsu_pps_model_rate_align(n, s.tbase, w - 20, w + 70);
+    if (taken >= 0) begin
+      $display("%s: write to %h took effect at edge %0d, the time of day took the new rate on edge %0d, %0d edges later",
+               name, addr, w, taken, taken - w);
+      if (!align && taken != w + TT_RATE_EDGES) begin
+        tb_error($sformatf("%s: the time of day took the rate of the write to %h %0d edges after the write took effect, %0d expected",
+                           name, addr, taken - w, TT_RATE_EDGES));
+      end
+    end else if (mtsu_pps_model_rate(w + TT_RATE_EDGES) !=
+                 mtsu_pps_model_rate(w + TT_RATE_EDGES - 1)) begin
+      tb_error($sformatf("%s: no edge from %0d to %0d after the write to %h gives the time base of the snapshot",
+                         name, -20, 70, addr));
+    end
+    tt_snapshot_check(name, s);
+  endtask
+
+  // RATE_LIMIT, then RATE, and APPLIED against the clamp of the model
+  task automatic tt_rate_set(input string name, input longint limit, input longint rate,
+                             input bit align);
+    longint      applied;
+    longint      model;
+    logic [31:0] lo;
+    logic [31:0] hi;
+
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(limit));
+    tt_rate_write(name, R_RATE_LIMIT, 32'(limit), align);
+    reg_write(R_RATE_LO, 32'(rate));
+    tt_rate_write(name, R_RATE_HI, {20'h0, 12'(rate >>> 32)}, align);
+
+    reg_read(R_APPLIED_LO, lo);
+    reg_read(R_APPLIED_HI, hi);
+    applied = longint'({hi[11:0], lo});
+    model = mtsu_pps_model_rate(tt_edge_of(u_axil.last_ar_ns) + 1);
+    $display("%s: RATE %0d, RATE_LIMIT %0d, APPLIED %0d (%.1f ppm), model %0d", name, rate,
+             limit, applied, real'(applied - longint'(RATE_NOMINAL)) / real'(RATE_NOMINAL) * 1e6,
+             model);
+    if (applied != model) begin
+      tb_error($sformatf("%s: APPLIED reads %0d, the clamped rate is %0d", name, applied, model));
+    end
+  endtask
+
+  // A software step requested at edge w lands on edge w + 59. Its amount
+  // puts a tick of the period on edge w + 59 + e, forward or backward by
+  // at least 3 us.
+  task automatic tt_rate_step_to_tick(input string name, input int e, input bit backward);
+    longint w;
+    longint r;
+    longint now_ns;
+    longint tick;
+    longint amount;
+    longint period = tt_period_reg;
+
+    @(negedge clk);
+    w = longint'(core_cycles) + 60;
+    r = w + TT_LAND_EDGES + e;
+    now_ns = tt_tod_at(r) / 65536;
+    if (backward) begin
+      tick = ((now_ns - 3_000) / period) * period;
+    end else begin
+      tick = ((now_ns + 3_000) / period + 1) * period;
+    end
+    amount = tt_rate_amount_for(r, tick);
+    tt_load_step(amount);
+    tt_issue_at(amount, w);
+    $display("%s: step of %0d ns puts tick %0d ns on edge %0d after the landing", name, amount,
+             tick, e);
+    tt_wait_edge(r + 300);
+  endtask
+
+  // A step of amount requested so that it lands d edges after the next rise
+  task automatic tt_rate_step_in_pulse(input string name, input int d, input longint amount);
+    longint rise;
+    longint w;
+
+    tt_load_step(amount);
+    @(negedge clk);
+    rise = mtsu_pps_model_peek_rise(longint'(core_cycles) + 100, 60_000);
+    w = rise + d - TT_LAND_EDGES;
+    tt_issue_at(amount, w);
+    $display("%s: step of %0d ns lands %0d edges after a rise", name, amount, d);
+    tt_wait_edge(rise + d + 600);
+  endtask
+
+  // One applied rate: steps that put ticks on the landing edge and after it,
+  // forward and backward, a step back during a pulse, a step forward over
+  // a tick, then the ticks of the rate alone
+  task automatic tt_rate_case(input string name, input longint limit, input longint rate);
+    tt_rate_set(name, limit, rate, 1'b1);
+    tt_rate_step_to_tick({name, ", forward"}, 0, 1'b0);
+    tt_rate_step_to_tick({name, ", forward"}, 1, 1'b0);
+    tt_rate_step_to_tick({name, ", forward"}, 50, 1'b0);
+    tt_rate_step_to_tick({name, ", backward"}, 0, 1'b1);
+    tt_rate_step_to_tick({name, ", backward"}, 150, 1'b1);
+    tt_rate_step_in_pulse({name, ", back during a pulse"}, 20, -100);
+    tt_rate_step_in_pulse({name, ", forward over a tick"}, -3, 400);
+    #(2.5 * real'(tt_period_reg));
+  endtask
+
+  // The largest adjustment that RATE_LIMIT holds, and the reset limit,
+  // both signs, each with RATE beyond the clamp, then a rate inside it and
+  // a limit lowered under a rate beyond it
+  task automatic test_pps_rate_limit();
+    longint nominal = longint'(RATE_NOMINAL);
+    longint largest = 64'hFFFF_FFFF;
+    longint reset_limit = 64'h0B65_C6D6;
+    longint first;
+    int     errors;
+    snap_t  s;
+
+    servo_bring_up();
+    tt_anchor("rate limit");
+    reg_write(R_PPS_WIDTH, 32'd200);
+    tt_set_period(20_000);
+    #30_000.0;
+    first = longint'(core_cycles);
+
+    tt_rate_case("largest limit, fast", largest, nominal + (64'sd1 <<< 33));
+    tt_rate_case("largest limit, slow", largest, nominal - (64'sd1 <<< 33));
+    tt_rate_case("reset limit, fast", reset_limit, nominal + (64'sd1 <<< 33));
+    tt_rate_case("reset limit, slow", reset_limit, nominal - (64'sd1 <<< 33));
+    tt_rate_case("inside the largest limit", largest, nominal - 64'd1_234_567_891);
+    tt_rate_case("limit lowered", reset_limit, nominal - 64'd1_234_567_891);
+
+    errors = tt_pps_compare("rate limit", first, longint'(core_cycles) - 1);
+    errors += tt_landing_check("rate limit");
+    tt_snapshot("rate limit", s);
+    tt_mismatches += errors;
+    $display("PPS output at the rate limit: %0d steps, %0d PPS or landing mismatches",
+             tt_steps.size(), errors);
+
+    // nominal rate again for the closing snapshot
+    reg_write(R_RATE_LO, RATE_NOMINAL[31:0]);
+    reg_write(R_RATE_HI, {20'h0, RATE_NOMINAL[43:32]});
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(reset_limit));
+    repeat (100) @(posedge clk);
+    check_start = 1'b0;
+    anchor_tod();
+    tod_monitor_on = 1'b0;
+  endtask
+
+  // RATE_HI, NOMINAL_HI and RATE_LIMIT writes, each of which changes the
+  // applied rate, placed on chosen edges. The time of day must take each
+  // new rate 32 edges after the edge at which the write takes effect.
+  task automatic test_rate_write_edge();
+    longint nominal = longint'(RATE_NOMINAL);
+    longint largest = 64'hFFFF_FFFF;
+    longint reset_limit = 64'h0B65_C6D6;
+    longint fast = nominal + (64'sd1 <<< 33);
+    longint low_nominal = nominal - (64'sd1 <<< 31);
+
+    servo_bring_up();
+    tt_anchor("rate write");
+
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(largest));
+    tt_rate_write("limit raised", R_RATE_LIMIT, 32'(largest), 1'b0);
+    reg_write(R_RATE_LO, 32'(fast));
+    tt_rate_write("rate beyond the limit", R_RATE_HI, {20'h0, 12'(fast >>> 32)}, 1'b0);
+    u_tod_mon.set_limits(RATE_W'(low_nominal), 32'(largest));
+    reg_write(R_NOMINAL_LO, 32'(low_nominal));
+    tt_rate_write("nominal lowered", R_NOMINAL_HI, {20'h0, 12'(low_nominal >>> 32)}, 1'b0);
+    u_tod_mon.set_limits(RATE_W'(low_nominal), 32'(reset_limit));
+    tt_rate_write("limit lowered", R_RATE_LIMIT, 32'(reset_limit), 1'b0);
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(reset_limit));
+    reg_write(R_NOMINAL_LO, 32'(nominal));
+    tt_rate_write("nominal restored", R_NOMINAL_HI, {20'h0, 12'(nominal >>> 32)}, 1'b0);
+    reg_write(R_RATE_LO, 32'(nominal));
+    tt_rate_write("rate restored", R_RATE_HI, {20'h0, 12'(nominal >>> 32)}, 1'b0);
+    repeat (100) @(posedge clk);
+    check_start = 1'b0;
+    anchor_tod();
+    tod_monitor_on = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -745,6 +1157,9 @@
       "pps_width_change":  test_pps_width_change();
       "servo_step_sweep":  test_servo_step_sweep();
       "servo_stale":       test_servo_stale();
+      "pps_rate_limit":    test_pps_rate_limit();
+      "servo_stale_holdover": test_servo_stale_holdover();
+      "rate_write_edge":   test_rate_write_edge();
       default:             found = 1'b0;
     endcase
   endtask

@@ -26,12 +26,28 @@
                                                             input longint tick_ns);
   import "DPI-C" function longint mtsu_pps_model_peek_rise(input longint from,
                                                            input longint limit);
+  import "DPI-C" function longint mtsu_pps_model_rate(input longint n);
+  import "DPI-C" function longint mtsu_pps_model_rate_align(input longint n,
+                                                            input longint tb_visible,
+                                                            input longint first,
+                                                            input longint last);
 
-  localparam int TT_PERIOD = 0;
-  localparam int TT_WIDTH  = 1;
-  localparam int TT_DELAY  = 2;
+  localparam int TT_PERIOD  = 0;
+  localparam int TT_WIDTH   = 1;
+  localparam int TT_DELAY   = 2;
+  localparam int TT_RATE    = 3;
+  localparam int TT_NOMINAL = 4;
+  localparam int TT_LIMIT   = 5;
+
+  // rate registers
+  localparam logic [15:0] R_NOMINAL_LO = 16'h048;
+  localparam logic [15:0] R_NOMINAL_HI = 16'h04C;
+  localparam logic [15:0] R_RATE_LIMIT = 16'h050;
+  localparam logic [15:0] R_APPLIED_LO = 16'h060;
+  localparam logic [15:0] R_APPLIED_HI = 16'h064;
 
   localparam int TT_LAND_EDGES = 59;
+  localparam int TT_RATE_EDGES = 32;
 
   // ==========================================================================
   // Write requests seen on the register port
@@ -62,6 +78,8 @@
   tt_write_t   tt_writes         [$];
   longint      tt_step_ns_reg;
   longint      tt_step_sec_reg;
+  logic [31:0] tt_rate_lo_reg;
+  logic [31:0] tt_nominal_lo_reg;
   tt_step_t    tt_steps          [$];
   int          tt_refused;
   longint      tt_release_edge;
@@ -98,6 +116,13 @@
       R_REF_PERIOD: mtsu_pps_model_write(TT_PERIOD, wr.at_edge, longint'(wr.data[29:0]));
       R_PPS_WIDTH:  mtsu_pps_model_write(TT_WIDTH, wr.at_edge, longint'(wr.data[29:0]));
       R_DELAY_STEP: mtsu_pps_model_write(TT_DELAY, wr.at_edge, longint'(wr.data[15:0]));
+      R_RATE_LO:    tt_rate_lo_reg = wr.data;
+      R_RATE_HI:    mtsu_pps_model_write(TT_RATE, wr.at_edge,
+                                         longint'({wr.data[11:0], tt_rate_lo_reg}));
+      R_NOMINAL_LO: tt_nominal_lo_reg = wr.data;
+      R_NOMINAL_HI: mtsu_pps_model_write(TT_NOMINAL, wr.at_edge,
+                                         longint'({wr.data[11:0], tt_nominal_lo_reg}));
+      R_RATE_LIMIT: mtsu_pps_model_write(TT_LIMIT, wr.at_edge, longint'(wr.data));
       R_STEP_NS:    tt_step_ns_reg = longint'(wr.data[29:0]);
       R_STEP_SEC_LO: tt_step_sec_reg = (tt_step_sec_reg & 64'hFFFF_0000_0000) | longint'(wr.data);
       R_STEP_SEC_HI: tt_step_sec_reg = (tt_step_sec_reg & 64'hFFFF_FFFF) |
@@ -129,6 +154,8 @@
       tt_writes.delete();
       tt_step_ns_reg = 0;
       tt_step_sec_reg = 0;
+      tt_rate_lo_reg = RATE_NOMINAL[31:0];
+      tt_nominal_lo_reg = RATE_NOMINAL[31:0];
     end else begin
       // new session after each core reset: the model starts on the first edge
       if (tt_rst_q !== 1'b1) begin
@@ -380,6 +407,33 @@
                          core_cycles, target));
     end
     reg_write(addr, data);
+  endtask
+
+  // Two writes placed so that they take effect at edges target and
+  // target + gap, for gaps too short for two writes one after the other
+  task automatic tt_write_pair_at(input logic [15:0] addr_first, input logic [31:0] data_first,
+                                  input logic [15:0] addr_second,
+                                  input logic [31:0] data_second, input longint target,
+                                  input int gap);
+    logic [1:0] resp_first;
+    logic [1:0] resp_second;
+
+    if (longint'(core_cycles) != target - 3) begin
+      @(negedge clk);
+    end
+    while (longint'(core_cycles) < target - 3) begin
+      @(negedge clk);
+    end
+    if (longint'(core_cycles) != target - 3) begin
+      tb_error($sformatf("write pair to %h and %h called at edge %0d, too late for edge %0d",
+                         addr_first, addr_second, core_cycles, target));
+    end
+    u_axil.write_pair(addr_first, data_first, addr_second, data_second, gap, resp_first,
+                      resp_second);
+    if (resp_first != 2'b00 || resp_second != 2'b00) begin
+      tb_error($sformatf("write pair to %h and %h responded %0d and %0d", addr_first,
+                         addr_second, resp_first, resp_second));
+    end
   endtask
 
   task automatic tt_load_step(input longint amount);

@@ -8,5 +8,6 @@ dv/tb/mtsu_tb_axis_sink.sv
 dv/tb/mtsu_tb_axil.sv
 dv/tb/mtsu_tb_tod_mon.sv
 dv/tb/mtsu_tb_pps.sv
+dv/tb/mtsu_tb_fcs_probe.sv
 dv/tb/mtsu_tb_cover.sv
 dv/tb/tb_top.sv

@@ -10,15 +10,16 @@ module tb_top
   import mtsu_pkg::*;
   import mtsu_tb_pkg::*;
 #(
-  parameter int NPORTS = 2,
-  parameter int DESKEW = 64
+  parameter int NPORTS     = 2,
+  parameter int DESKEW     = 64,
+  parameter int DESC_DEPTH = 256
 );
 
   localparam cfg_t CFG = '{
     ports:        NPORTS,
     deskew_depth: DESKEW,
     frame_words:  512,
-    desc_depth:   256
+    desc_depth:   DESC_DEPTH
   };
 
   // ==========================================================================
@@ -148,6 +149,19 @@ module tb_top
     .axil_req    (axil_req),
     .axil_rsp    (axil_rsp)
   );
+
+  // The frame check units are reached by their ports alone, so no instance
+  // path inside the design is named.
+`ifdef MTSU_TB_HOOKS
+  bind mtsu_frame_fcs mtsu_tb_fcs_probe u_tb_fcs_probe (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .beat_valid (beat_valid),
+    .end_valid  (end_valid),
+    .done_valid (done_valid),
+    .done_fail  (done_fail)
+  );
+`endif
 
   // ==========================================================================
   // Register access
@@ -690,9 +704,36 @@ module tb_top
 
     static task check_counters();
       int value;
+      int irq_status;
 
+      reg_read(R_IRQ_STATUS, irq_status);
       for (int p = 0; p < NPORTS; p++) begin
         mtsu_scoreboard sb = scoreboards[p];
+        int fcs_expected = (sb.read_parity ? sb.fcs_frames : sb.fcs_model) - sb.fcs_base;
+        int err_expected = sb.err_frames - sb.err_base;
+
+        // frame check and error counters
+        read_port(p, P_FCS_ERR_CNT, value);
+        if (value != fcs_expected) begin
+          tb_error($sformatf("port %0d: FCS error counter %0d, %0d frames failed the model's check",
+                             p, value, fcs_expected));
+        end
+        if (irq_status[8 * p + IRQ_FCS] != (fcs_expected != 0)) begin
+          tb_error($sformatf("port %0d: IRQ_STATUS.FCS %b after %0d failed frames", p,
+                             irq_status[8 * p + IRQ_FCS], fcs_expected));
+        end
+        read_port(p, P_FRAME_ERR_CNT, value);
+        if (value != err_expected && !sb.read_parity) begin
+          tb_error($sformatf("port %0d: frame error counter %0d, %0d frames delivered with err",
+                             p, value, err_expected));
+        end
+
+        // The specification leaves open whether a parity error found as a
+        // beat is read counts, so such runs get a range.
+        if (sb.read_parity && (value > err_expected || value < fcs_expected)) begin
+          tb_error($sformatf("port %0d: frame error counter %0d outside %0d to %0d", p, value,
+                             fcs_expected, err_expected));
+        end
 
         read_port(p, P_DROP_CNT, value);
         if (!sb.allow_drop && sb.loose_missing == 0 && value != 0) begin
@@ -718,9 +759,9 @@ module tb_top
                              sb.trunc_frames));
         end
         read_port(p, P_STAMP_INV_CNT, value);
-        if (sb.count_base == 0 && value < sb.n_invalid) begin
-          tb_error($sformatf("port %0d: %0d invalid stamps counted, %0d delivered", p, value,
-                             sb.n_invalid));
+        if (sb.count_base == 0 && value < sb.n_invalid_issued) begin
+          tb_error($sformatf("port %0d: %0d invalid stamps counted, %0d delivered without fcs", p,
+                             value, sb.n_invalid_issued));
         end
         read_port(p, P_RESYNC_CNT, value);
         if (value != 0) begin

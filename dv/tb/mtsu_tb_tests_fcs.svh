@@ -1,0 +1,393 @@
+// ============================================================================
+// mtsu_tb_tests_fcs.svh : frame check, drop and cancel tests
+// ============================================================================
+
+  // ==========================================================================
+  // Stamps of truncated frames
+  // ==========================================================================
+
+  localparam logic [15:0] R_BUILD1      = 16'h00C;
+  localparam real         FCS_PAIR_NS   = 5.0;
+
+  // Set where delivered frame n of a port is model frame n (no drop, cancel
+  // or loss), from the wire time given on.
+  bit  trunc_watch = 1'b0;
+  real trunc_watch_from_ns = 1e18;
+  int  trunc_seen[MAX_PORTS];
+  int  trunc_checked[MAX_PORTS];
+
+  // A truncated frame fails its check, so its status is invalid, but its
+  // stamp fields keep the values of its own start. Every other frame keeps
+  // a usable status.
+  function automatic void trunc_stamp(input int port, input int index, input tuser_t first,
+                                      input bit trunc);
+    real error_ns;
+
+    if (trunc) begin
+      trunc_seen[port]++;
+    end
+    if (index >= mtsu_model_frame_count(port) ||
+        mtsu_model_frame_wire(port, index) <= trunc_watch_from_ns) begin
+      return;
+    end
+    if (!trunc) begin
+      if (first.status == STAT_INVALID) begin
+        tb_error($sformatf("port %0d frame %0d: invalid stamp on a frame that was not truncated",
+                           port, index));
+      end
+      return;
+    end
+    error_ns = mtsu_model_stamp_error(port, index, longint'(first.sec), int'(first.ns),
+                                      int'(first.frac), int'(first.epoch));
+    trunc_checked[port]++;
+    if (error_ns > FCS_PAIR_NS || error_ns < -FCS_PAIR_NS) begin
+      tb_error($sformatf("port %0d frame %0d: stamp fields of the truncated frame are %.3f ns off its wire time",
+                         port, index, error_ns));
+    end
+  endfunction
+
+  for (genvar p = 0; p < NPORTS; p++) begin : g_trunc_watch
+    int     frames = 0;
+    bit     in_frame = 1'b0;
+    tuser_t first;
+
+    always @(negedge clk) begin
+      if (rst_n !== 1'b1) begin
+        in_frame = 1'b0;
+      end else if (trunc_watch && rx_axis_req[p].tvalid === 1'b1 &&
+                   rx_axis_rsp[p].tready === 1'b1) begin
+        if (!in_frame) begin
+          first = rx_axis_req[p].tuser;
+          in_frame = 1'b1;
+        end
+        if (rx_axis_req[p].tlast === 1'b1) begin
+          trunc_stamp(p, frames, first, rx_axis_req[p].tuser.trunc === 1'b1);
+          frames++;
+          in_frame = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // frames the model sent on a port, cancelled ones apart
+  function automatic void fcs_sent(input int port, output int frames, output int cancels);
+    frames = 0;
+    cancels = 0;
+    for (int i = 0; i < mtsu_model_frame_count(port); i++) begin
+      if ((mtsu_model_frame_flags(port, i) & FR_CANCEL) != 0) begin
+        cancels++;
+      end else begin
+        frames++;
+      end
+    end
+  endfunction
+
+  // DROP_CNT and CANCEL_CNT against the frames sent and delivered
+  task automatic fcs_check_drops(input bit need_drops);
+    int frames;
+    int cancels;
+    int drops;
+    int cancel_count;
+
+    for (int p = 0; p < NPORTS; p++) begin
+      fcs_sent(p, frames, cancels);
+      read_port(p, P_DROP_CNT, drops);
+      read_port(p, P_CANCEL_CNT, cancel_count);
+      $display("port %0d: %0d frames sent, %0d delivered, DROP_CNT %0d, %0d cancelled, CANCEL_CNT %0d",
+               p, frames, scoreboards[p].delivered, drops, cancels, cancel_count);
+      if (drops != frames - scoreboards[p].delivered) begin
+        tb_error($sformatf("port %0d: DROP_CNT %0d, %0d frames sent and %0d delivered", p, drops,
+                           frames, scoreboards[p].delivered));
+      end
+      if (cancel_count != cancels) begin
+        tb_error($sformatf("port %0d: CANCEL_CNT %0d, %0d frames cancelled", p, cancel_count,
+                           cancels));
+      end
+      if (need_drops && drops == 0) begin
+        tb_error($sformatf("port %0d: no frame dropped", p));
+      end
+    end
+  endtask
+
+  // a good 64-byte frame and, directly behind it, one that is cancelled
+  task automatic fcs_good_then_cancel(input int kind);
+    for (int p = 0; p < NPORTS; p++) begin
+      mtsu_model_directed(p, 64, 0, 0);
+      mtsu_model_directed(p, 64, 0, (kind % 2 == 0) ? DIR_ERR_AFTER_START : DIR_TERM_EMPTY);
+    end
+  endtask
+
+  // From now on every matched stamp must be the frame's own and not invalid.
+  task automatic fcs_strict_stamps();
+    for (int p = 0; p < NPORTS; p++) begin
+      scoreboards[p].strict_from_ns = $realtime;
+    end
+  endtask
+
+  // TREADY alternating between one low cycle in four and held low, for
+  // less than the input rate, so a full buffer drops single frames between
+  // kept ones.
+  task automatic fcs_chatter(input int rounds, input int cancel_every);
+    for (int i = 0; i < rounds; i++) begin
+      set_ready(READY_ONE_IN_FOUR);
+      #(CORE_PERIOD_NS * real'($urandom_range(8, 48)));
+      set_ready(READY_HOLD_LOW);
+      #(CORE_PERIOD_NS * real'($urandom_range(8, 48)));
+      if (cancel_every > 0 && i % cancel_every == 0) begin
+        fcs_good_then_cancel(i / cancel_every);
+      end
+    end
+    set_ready(READY_ONE_IN_FOUR);
+  endtask
+
+  // ==========================================================================
+  // Records behind a good frame
+  // ==========================================================================
+
+  task automatic test_fcs_behind_good();
+    for (int p = 0; p < NPORTS; p++) begin
+      scoreboards[p].allow_drop = 1'b1;
+    end
+    set_ready(READY_ONE_IN_FOUR);
+    bring_up();
+    traffic_all(1, 64, 64, 0, 0);
+    settle();
+    fcs_strict_stamps();
+
+    // cancels at line rate
+    for (int i = 0; i < 32; i++) begin
+      fcs_good_then_cancel(i);
+      #400.0;
+    end
+
+    // stalls that fill the buffer, with cancels during them
+    for (int s = 0; s < 6; s++) begin
+      set_ready(READY_HOLD_LOW);
+      for (int i = 0; i < 8; i++) begin
+        fcs_good_then_cancel(i + s);
+        #(300.0 + 100.0 * real'(s));
+      end
+      set_ready(READY_ONE_IN_FOUR);
+      #8000.0;
+    end
+
+    // single drops between kept frames
+    set_ready(READY_HOLD_LOW);
+    #3000.0;
+    fcs_chatter(200, 8);
+    #10000.0;
+    drain(50000.0);
+
+    fcs_check_drops(1'b1);
+  endtask
+
+  // ==========================================================================
+  // Full descriptor queue
+  // ==========================================================================
+
+  task automatic test_fcs_desc_full();
+    logic [31:0] data;
+    int          drops_before;
+    int          drops_now;
+    real         t0;
+
+    for (int p = 0; p < NPORTS; p++) begin
+      scoreboards[p].allow_drop = 1'b1;
+    end
+    set_ready(READY_ALWAYS);
+    bring_up();
+    reg_read(R_BUILD1, data);
+    $display("BUILD1 reads %h: %0d frame buffer words, %0d descriptors", data, data[15:0],
+             data[31:16]);
+    if (data[31:16] != 16'(DESC_DEPTH)) begin
+      tb_error($sformatf("BUILD1.DESC_DEPTH reads %0d, built with %0d", data[31:16], DESC_DEPTH));
+    end
+    traffic_all(1, 64, 64, 0, 0);
+    settle();
+    fcs_strict_stamps();
+
+    // Frames of at most 240 bytes take at most 8 words, so the descriptor
+    // queue fills before the frame buffer.
+    for (int s = 0; s < 8; s++) begin
+      if (s % 2 == 0) begin
+        traffic_all(1, 64, 64, 0, 0);
+      end else begin
+        traffic_all(1, 64, 240, 0, 2);
+      end
+      read_port(0, P_DROP_CNT, drops_before);
+      set_ready(READY_HOLD_LOW);
+      t0 = $realtime;
+      do begin
+        #50.0;
+        read_port(0, P_DROP_CNT, drops_now);
+      end while (drops_now == drops_before && $realtime - t0 < 20000.0);
+      if (drops_now == drops_before) begin
+        tb_error("no frame dropped within 20 us of TREADY held low");
+      end
+      $display("%0t stall %0d: first drop %.0f ns after TREADY went low", $realtime, s,
+               $realtime - t0);
+      #(real'($urandom_range(0, 2000)));
+      set_ready((s % 3 == 0) ? READY_ALWAYS : READY_ONE_IN_FOUR);
+      #6000.0;
+    end
+
+    // single drops at a full queue
+    traffic_all(1, 64, 64, 0, 0);
+    set_ready(READY_HOLD_LOW);
+    #2000.0;
+    fcs_chatter(200, 0);
+    #10000.0;
+    drain(50000.0);
+
+    fcs_check_drops(1'b1);
+  endtask
+
+  // ==========================================================================
+  // Start positions in the decoder word
+  // ==========================================================================
+
+  // A round reaches the decoder as five four-block words in lane order, so a
+  // start on PCS lane k is block k mod 4 of its word.
+  task automatic fcs_check_positions();
+    for (int p = 0; p < NPORTS; p++) begin
+      int position[4] = '{0, 0, 0, 0};
+
+      for (int k = 0; k < PCS_LANES; k++) begin
+        position[k % 4] += scoreboards[p].start_lane[k];
+      end
+      $display("cover Start at block positions 0 to 3 of the decoder word, port %0d: %0d %0d %0d %0d",
+               p, position[0], position[1], position[2], position[3]);
+      for (int q = 0; q < 4; q++) begin
+        if (position[q] == 0) begin
+          tb_error($sformatf("port %0d: no good frame started at block position %0d", p, q));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_fcs_positions();
+    real t0;
+    int  start_count[MAX_PORTS];
+
+    set_ready(READY_ONE_IN_FOUR);
+    bring_up();
+    traffic_all(1, 64, 64, 0, 0);
+    #5000.0;
+    t0 = $realtime;
+    for (int p = 0; p < NPORTS; p++) begin
+      start_count[p] = scoreboards[p].delivered;
+    end
+
+    // Back to back, a 64-byte frame takes ten blocks, which keeps starts on
+    // two block positions. One idle block every 1.5 us moves them by one.
+    for (int i = 0; i < 24; i++) begin
+      for (int p = 0; p < NPORTS; p++) begin
+        mtsu_model_directed(p, 64, 1, 0);
+      end
+      #1500.0;
+    end
+    for (int p = 0; p < NPORTS; p++) begin
+      real mpps = real'(scoreboards[p].delivered - start_count[p]) / (($realtime - t0) * 1e-3);
+      $display("throughput: port %0d delivered %.1f Mpps of 64-byte frames with ready low one cycle in four",
+               p, mpps);
+    end
+    drain(50000.0);
+
+    fcs_check_positions();
+    for (int p = 0; p < NPORTS; p++) begin
+      if (scoreboards[p].fcs_frames != 0 || scoreboards[p].err_frames != 0) begin
+        tb_error($sformatf("port %0d: %0d good frames flagged with err and %0d with fcs", p,
+                           scoreboards[p].err_frames, scoreboards[p].fcs_frames));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Truncation, faults and frame buffer parity
+  // ==========================================================================
+
+  task automatic test_fcs_trunc();
+    int max_len = 128;
+    int sizes[$];
+
+    void'($value$plusargs("MAXLEN=%d", max_len));
+    sizes = '{64, 65, max_len - 1, max_len, max_len + 1, max_len + 31, max_len + 32,
+              max_len + 33, 2 * max_len, 1518};
+    trunc_watch = 1'b1;
+    set_ready(READY_RANDOM);
+    bring_up();
+    for (int p = 0; p < NPORTS; p++) begin
+      reg_write(port_reg(p, P_MAX_LEN), 32'(max_len));
+      mtsu_model_set_max_len(p, max_len);
+    end
+    settle();
+    trunc_watch_from_ns = $realtime;
+    for (int p = 0; p < NPORTS; p++) begin
+      foreach (sizes[i]) begin
+        mtsu_model_directed(p, sizes[i], i % 2, 0);
+      end
+    end
+    traffic_all(1, 64, 3 * max_len, 0, 3);
+    #30000.0;
+    for (int p = 0; p < NPORTS; p++) begin
+      foreach (sizes[i]) begin
+        mtsu_model_directed(p, sizes[i], 0, 0);
+      end
+    end
+    #10000.0;
+    drain(50000.0);
+
+    for (int p = 0; p < NPORTS; p++) begin
+      $display("port %0d: maximum length %0d bytes, %0d frames truncated, %0d of them stamp-checked",
+               p, max_len, trunc_seen[p], trunc_checked[p]);
+      if (trunc_checked[p] == 0) begin
+        tb_error($sformatf("port %0d: no truncated frame checked", p));
+      end
+      if (scoreboards[p].fcs_frames != scoreboards[p].trunc_frames) begin
+        tb_error($sformatf("port %0d: %0d frames with fcs, %0d truncated", p,
+                           scoreboards[p].fcs_frames, scoreboards[p].trunc_frames));
+      end
+    end
+  endtask
+
+  task automatic test_fcs_fault();
+    test_fault_after_start();
+    $display("port 0: %0d frames with err, %0d of them with fcs", scoreboards[0].err_frames,
+             scoreboards[0].fcs_frames);
+    if (scoreboards[0].fcs_frames == 0) begin
+      tb_error("port 0: no frame cut by a port fault was delivered");
+    end
+  endtask
+
+  // The stored bytes were good, so no frame may carry fcs, even one whose
+  // delivered bytes fail.
+  task automatic test_fcs_parity_frame();
+    test_parity(1'b1);
+    $display("port 0: %0d frames with err, %0d failing the model's check, %0d with fcs",
+             scoreboards[0].err_frames, scoreboards[0].fcs_model, scoreboards[0].fcs_frames);
+    if (scoreboards[0].fcs_frames != 0) begin
+      tb_error($sformatf("port 0: %0d frames with fcs after frame buffer parity errors alone",
+                         scoreboards[0].fcs_frames));
+    end
+  endtask
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  task automatic run_fcs_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "fcs_behind_good":  test_fcs_behind_good();
+      "fcs_desc_full":    test_fcs_desc_full();
+      "fcs_positions":    test_fcs_positions();
+      "fcs_trunc":        test_fcs_trunc();
+      "fcs_fault":        test_fcs_fault();
+      "fcs_parity_frame": test_fcs_parity_frame();
+      default:            found = 1'b0;
+    endcase
+  endtask
