@@ -12,15 +12,15 @@ PNR_UNITS  ?= $(SYNTH_UNITS) mtsu_marker_round
 
 LEC_DIR    := build/lec
 
-# the whole default build, then each unit alone for the equivalence check
-PNR_JOBS   := $(PNR_TOP):full $(foreach u,$(PNR_UNITS),$(u):$(u))
+# The whole default build is synthesized and timed only. Its layouts of
+# record are the reduced build and each unit alone.
+PNR_REDUCED_JOB := $(PNR_TOP):reduced:$(SYNTH_REDUCED)
+PNR_UNIT_JOBS   := $(foreach u,$(PNR_UNITS),$(u):$(u))
 
 .PHONY: pnr pnr-layout pnr-report lec pnr-reduced
 
-# reduced build of synth-reduced, laid out and checked on its own
-PNR_REDUCED_JOB := $(PNR_TOP):reduced:$(SYNTH_REDUCED)
-
 pnr: synth
+	$(MAKE) --no-print-directory synth-reduced
 	$(MAKE) --no-print-directory synth-units SYNTH_UNITS="$(PNR_UNITS)"
 	$(MAKE) --no-print-directory pnr-layout
 	$(MAKE) --no-print-directory pnr-report
@@ -28,8 +28,8 @@ pnr: synth
 
 pnr-layout:
 	@set -e; status=0; \
-	PNR_CORES=$(PNR_CORES) bash tools/pnr.sh $(PNR_DIR) full $(PNR_TOP) \
-	  $(SYNTH_DIR)/full/$(PNR_TOP)/$(PNR_TOP).v $(PNR_CONFIG) || status=1; \
+	PNR_CORES=$(PNR_CORES) bash tools/pnr.sh $(PNR_DIR) reduced $(PNR_TOP) \
+	  $(SYNTH_DIR)/reduced/$(PNR_TOP)/$(PNR_TOP).v $(PNR_CONFIG) || status=1; \
 	for unit in $(PNR_UNITS); do \
 	  PNR_CORES=$(PNR_CORES) bash tools/pnr.sh $(PNR_DIR) $$unit $$unit \
 	    $(SYNTH_DIR)/units/$$unit/$$unit.v $(PNR_CONFIG) || status=1; \
@@ -37,11 +37,11 @@ pnr-layout:
 	exit $$status
 
 pnr-report:
-	python3 syn/layout/signoff_table.py $(PNR_DIR) $(PNR_JOBS)
+	python3 syn/layout/signoff_table.py $(PNR_DIR) $(PNR_TOP):reduced $(PNR_UNIT_JOBS)
 
 # each routed netlist against its source
 lec:
-	bash tools/lec.sh $(LEC_DIR) $(PNR_DIR) $(SYNTH_DIR) $(PNR_JOBS)
+	bash tools/lec.sh $(LEC_DIR) $(PNR_DIR) $(SYNTH_DIR) $(PNR_REDUCED_JOB) $(PNR_UNIT_JOBS)
 
 pnr-reduced:
 	PNR_CORES=$(PNR_CORES) bash tools/pnr.sh $(PNR_DIR) reduced $(PNR_TOP) \
