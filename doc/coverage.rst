@@ -69,6 +69,13 @@ table and finds its bins by name in the passing merge. A point is hit when
 it has bins in the data and every one of them counts at least once. The
 counts printed by the scoreboard at the end of a test are not read.
 
+The frame check points come from ``mtsu_tb_fcs_probe``, which ``tb_top``
+binds to every instance of ``mtsu_frame_fcs`` by module name. It reads only
+the unit's ports (a result that passes, a result that fails, and an end with
+``beat_valid`` low), so no instance path inside the design is named. The
+covergroup ``cg_fcs`` in ``mtsu_tb_cover.sv`` samples those counts, and a
+frame with both ``fcs`` and ``trunc`` on the stream.
+
 ``run_tests.py --coverage --build-dir DIR`` and ``coverage.py --data DIR
 --out DIR`` run the same flow in another folder, which leaves the folders of
 ``make coverage`` untouched.
@@ -84,8 +91,10 @@ list only when the whole list ran, so after a partial run the report fails.
 
 The following table gives the figures of the coverage report over the
 Verilator runs of ``make test`` in a CI run from a clean clone with
-``.ci/run`` (``make coverage-report``). All 97 runs passed (22 unit runs and
-75 top-level runs) and count. The files of the reference capture unit and
+``.ci/run`` on eight cores (``make coverage-report``), on the revision with
+the frame check, over that run's data with the exclusion lines of the next
+commit. All 109 Verilator runs passed (23 unit runs and 86 top-level runs)
+and count. The files of the reference capture unit and
 the servo are reported under Other, because the unit table of
 ``dv/coverage.py`` does not name them.
 
@@ -97,19 +106,21 @@ Marker lock            164     163    99.4     187     185    98.9
 Deskew buffers         286     286   100.0     334     334   100.0
 Decoder                213     213   100.0     254     254   100.0
 Lane tracker           307     303    98.7     345     340    98.6
-Stamp calculator       465     463    99.6     527     525    99.6
+Stamp calculator       474     472    99.6     536     534    99.6
 Time of day            519     515    99.2     584     579    99.1
-Frame output           386     386   100.0     462     459    99.4
-Registers              552     543    98.4     606     594    98.0
+Frame output           544     521    95.8     652     626    96.0
+Registers              560     551    98.4     615     603    98.0
 Shared blocks           77      64    83.1      92      78    84.8
 Top level                9       9   100.0      10      10   100.0
 Other                 1166    1157    99.2    1362    1346    98.8
-RTL total             4313    4271    99.0    4961    4902    98.8
+RTL total             4488    4423    98.6    5169    5087    98.4
 ==================== ======= ======= ======= ======= ======= =======
 
-The RAM wrapper (``mtsu_ram_1r1w``, 53.6 % of lines) is the only file under
-90 %. It has generate branches for flops and for macro tilings of several
-shapes, and each RAM of a build takes one of them.
+The RAM wrapper (``mtsu_ram_1r1w``, 53.6 % of lines) and the frame check
+(``mtsu_frame_fcs``, 84.4 %) are the only files under 90 %. The RAM wrapper
+has generate branches for flops and for macro tilings of several shapes, and
+each RAM of a build takes one of them. The unhit lines of the frame check are
+the constant functions that build its matrices at elaboration.
 
 The following table gives the least-hit bin of each cover point of the test
 plan over the passing top-level runs.
@@ -117,22 +128,23 @@ plan over the passing top-level runs.
 ============================ ===== =========
 Cover point                  Bins  Least hit
 ============================ ===== =========
-Start on each PCS lane       20    12,853
-Each terminate type          8     30,804
-Last beat of 1 to 32 bytes   32    7,625
-Start after terminate        1     75,612
-Start in a marker gap        1     329
-Cancelled frame              1     40
-Dropped frame                1     2,707
-Truncated frame              1     1,708
-Parity error on a frame      1     2
+Start on each PCS lane       20    14,421
+Each terminate type          8     33,035
+Last beat of 1 to 32 bytes   32    8,148
+Start after terminate        1     150,506
+Start in a marker gap        1     426
+Cancelled frame              1     145
+Dropped frame                1     9,355
+Truncated frame              1     8,095
+Parity error on a frame      1     3
 Stamp in a new epoch         1     15
 Stamp across a rollover      1     1
 Degraded or invalid stamp    2     3,003
+FCS check results            4     8,095
 Port fault and realignment   1     10
 Gray jump counted            1     3
 Reference capture events     9     1
 Servo events                 5     1
 ============================ ===== =========
 
-All 16 points were hit and the target passed.
+All 17 points were hit and the target passed.

@@ -1101,14 +1101,16 @@ the next cycle, where the tracker of its physical lane is sampled. Starts
 always enter at once. Marker words are registered and queued (eight words),
 and their tags enter one per cycle in PCS lane order in every cycle without a
 start. The pipeline has eight stages: tracker sample, count n, magnitude,
-twelve partial products of 11 by 6 bits, two carry-save stages and the
-two-stage final add. The product is truncated to tb units. The magnitude is
-registered in six copies, one for each unit-interval segment, and the unit
-interval in two, one for each magnitude segment. The copies carry a keep
-attribute, because synthesis otherwise merges them into one register whose
-bits each drive six products. In the whole design (``make synth``) the
-partial products still miss the clock by up to 5 ps under ideal clocks, on
-the top bits of an 11 by 6 product.
+twenty-four partial products of 11 by 3 bits, two carry-save stages (five
+levels, then two) and the two-stage final add. The product is truncated to
+tb units. The magnitude is registered in twelve copies, one for each
+unit-interval segment, and the unit interval in two, one for each magnitude
+segment. The copies carry a keep attribute, because synthesis otherwise
+merges them into one register whose bits each drive twelve products.
+Products of 11 by 6 bits missed the clock by 31 ps in the whole design
+(``make synth``), on the carry chain of one product, so the unit interval is
+split into 3-bit segments and the first carry-save stage takes the longer
+tree.
 
 4.6.3 Offset sets
 ~~~~~~~~~~~~~~~~~
@@ -1232,9 +1234,11 @@ random initial state.
 ----------------
 
 ``mtsu_frame_out`` stores each frame from the decoder in a frame buffer,
-pairs it with its stamp and sends it on the port's 256-bit AXI4-Stream. It has
-three parts. The writer (``mtsu_frame_writer``) realigns frame bytes to beat
-boundaries and writes them to the frame buffer. The committer
+checks its FCS, pairs it with its stamp and sends it on the port's 256-bit
+AXI4-Stream. It has four parts. The writer (``mtsu_frame_writer``) realigns
+frame bytes to beat boundaries and writes them to the frame buffer. The frame
+check (``mtsu_frame_fcs``) computes the CRC-32 of the beats as they are written
+and delays every end record by its latency. The committer
 (``mtsu_frame_commit``) pairs end records with stamps by start number and
 writes descriptors. The reader (``mtsu_frame_reader``) fetches descriptors and
 frame beats and drives the stream at up to one beat per cycle.
@@ -1262,6 +1266,7 @@ drop          out    logic            A frame was dropped
 trunc         out    logic            The committed frame was truncated
 resync        out    logic            A stamp number ran ahead of its frame
 perr          out    logic            A beat read from the buffer failed parity
+fcs_err       out    logic            The committed frame failed its FCS check
 ============= ====== ================ ==============================================
 
 4.7.2 Writer
@@ -1282,11 +1287,19 @@ A word can complete two beats at a frame's end, but the frame buffer takes one
 write per cycle, so beats pass through a write queue of four entries. The end
 of every frame also takes one queue entry, either with its last beat or on its
 own. An entry that leaves the queue is registered and written to the frame
-buffer or the end record queue in the next cycle, so every RAM input comes
-from a flop. The end record of a published frame is written in the same way
-as its beats and after them, so a descriptor never points at a beat that is
-not yet written. The end pointer and the resolved number seen by the
-committer move with the end record write.
+buffer in the next cycle, so every RAM input comes from a flop. The same
+register hands the beat and every end entry (publish, drop, truncation end or
+cancel) to the frame check, with the end record and its publish flag as the
+tag.
+
+The end record of a published frame is written to the end record queue when
+its check result leaves the frame check, ``FCS_LATENCY`` cycles after its end
+entry, so a descriptor never points at a beat that is not yet written. Every
+other end entry passes the same delay, which keeps all records in start order
+at the committer. The end pointer moves with the end record write, and the
+resolved number with every result of the check. The record's ``fcs`` bit is
+set when the check fails or the frame was truncated, and ``err`` is set with
+it.
 
 The frame buffer is a ring of ``CFG.frame_words`` words of 256 data bits and
 8 even-parity bits, one for each 32-bit lane. The writer allocates a word when
@@ -1314,7 +1327,10 @@ A frame is dropped whole when one of the following occurs:
 * at the frame's end, ``CFG.desc_depth`` descriptors are already reserved.
 
 A descriptor is reserved at a frame's end and released when the reader
-fetches it. On a drop the allocation pointer returns to the frame's first
+fetches it. The reservation counts the published records inside the frame
+check as well as those waiting for their stamps, so a frame that the writer
+publishes always finds a descriptor slot, and an assertion checks that no
+descriptor or end record write ever finds the queue full. On a drop the allocation pointer returns to the frame's first
 word, the rest of the frame is discarded up to its end, ``drop`` pulses once
 and the frame's stamp is discarded. A frame longer than the frame buffer is
 always dropped.
@@ -1329,7 +1345,8 @@ ends with no data bytes is treated in the same way.
 4.7.4 Committer
 ~~~~~~~~~~~~~~~
 
-Stamps wait in a 16-entry FIFO. Every frame resolves in start order, either
+Stamps wait in a 32-entry FIFO, which covers the write queue and the check's
+delay when every word starts a frame. Every frame resolves in start order, either
 as an end record in the end record queue or as a discard. The stamp FIFO and
 the end record fetch FIFO (``mtsu_fifo_reg``) hold their head entry in a
 register, so the compare starts at flops. The committer
@@ -1341,6 +1358,10 @@ no stamp yet:
   record waits, belongs to a discarded frame and is dropped,
 * a stamp ahead of the record pulses ``resync`` and commits the frame with
   zero time fields and status invalid, and the stamp stays for the next frame.
+
+A committed record with ``fcs`` keeps its stamp fields and gets status invalid
+(0), and ``fcs_err`` pulses with ``frame``. ``frame_err`` pulses for it as well,
+because its ``err`` is set.
 
 Start numbers are compared as signed 16-bit differences. The upper byte of a
 difference is formed for both borrows of the lower byte at once. A stamp
@@ -1360,7 +1381,68 @@ commit pointer seen by the reader moves with the descriptor write, so a
 descriptor can be fetched at the earliest in the fifth cycle after its end
 record is written.
 
-4.7.5 Reader and TUSER
+4.7.5 Frame check
+~~~~~~~~~~~~~~~~~
+
+``mtsu_frame_fcs`` checks the CRC-32 of each frame from the beats that the
+writer stores. The following table lists its ports. ``tag_t`` is a type
+parameter carried unchanged from a frame's end to its result.
+
+============= ====== ======================= ==================================================
+Port          Dir    Type                    Meaning
+============= ====== ======================= ==================================================
+clk           in     logic                   Core clock
+rst_n         in     logic                   Core reset, active low
+beat_valid    in     logic                   A beat of the current frame is stored
+beat_data     in     [AXIS_DATA_W-1:0]       The beat, frame byte 32b + j at bits 8j+7:8j
+end_valid     in     logic                   The current frame ends in this cycle
+end_bytes     in     [FCS_BYTES_W-1:0]       Bytes of the frame in this cycle's beat
+end_tag       in     tag_t                   Record of the frame that ends
+done_valid    out    logic                   Result of one frame
+done_tag      out    tag_t                   The ``end_tag`` of that frame
+done_fail     out    logic                   The frame failed its check
+============= ====== ======================= ==================================================
+
+A beat without ``end_valid`` holds 32 bytes of the current frame. With
+``end_valid``, ``end_bytes`` gives the bytes of the frame in the beat (1 to
+32, the low bytes), or is 0 when ``beat_valid`` is low and the frame's last
+beat was already full. The first beat after an end, or after reset, opens
+the next frame. ``done_valid`` pulses exactly ``FCS_LATENCY`` cycles after
+each ``end_valid``, in order, and may pulse in every cycle. ``done_fail`` is
+set when the frame holds fewer than 5 bytes or when the reflected CRC-32
+(polynomial ``FCS_POLY``, initial value ``FCS_INIT``) of all its bytes, its
+FCS included, is not ``FCS_RESIDUE``. ``rst_n`` clears the results in flight
+and the open frame.
+
+The following table gives the pipeline. Each stage is one register, and the
+inputs are taken from flops in the first.
+
+===== ===================================================================
+Stage Operation
+===== ===================================================================
+1     Input register
+2     A partial last beat of n bytes is shifted to the top of the beat
+      (bytes 32 - n to 31), with zeros below
+3     Data term: the 32-bit CRC of the 256-bit beat from a zero state
+4     Frame state: a full beat advances the state by 256 bits and adds its
+      term, an end hands the state before its beat and the term onward
+5     State advanced by 8 and 16 bits, as set in n
+6     State advanced by 32 and 64 bits, as set in n
+7     State advanced by 128 and 256 bits, as set in n, compared with
+      ``FCS_RESIDUE`` xor the term, and the short-frame rule applied
+===== ===================================================================
+
+Leading zeros from a zero state add nothing to the CRC, so the shift in
+stage 2 leaves the data term of a partial beat equal to that of its bytes.
+Only the state term of stage 4 closes the loop within one cycle. An end with
+n = 0 shifts the whole beat out, so its term is zero and the result is the
+state as it stands, as needed when the frame's last beat was already full.
+The matrices of the 256-bit term and of each power-of-two step are built at
+elaboration by running the bit-serial register on unit vectors. The frame
+state, the stage valid bits and the short-frame flags are reset, and the
+data stages load only with a valid beat or end.
+
+4.7.6 Reader and TUSER
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The reader prefetches up to four descriptors and keeps up to four beats in an
@@ -1383,9 +1465,11 @@ sec        first  Stamp seconds
 ns         first  Stamp nanoseconds
 frac       first  Stamp fraction of a nanosecond
 epoch      first  Time-of-day epoch of the stamp
-status     first  Stamp status (invalid, degraded, valid)
-err        last   Decode error, decoder parity error, truncation or buffer parity
+status     first  Stamp status (invalid, degraded, valid), invalid with ``fcs``
+err        last   Decode error, decoder parity error, truncation, FCS failure or
+                  buffer parity
 trunc      last   Frame truncated at its limit
+fcs        last   Frame failed its FCS check or was truncated
 rsvd       all    Zero
 ========== ====== ============================================================
 
@@ -1394,7 +1478,7 @@ carries both sets. Every beat is checked against its parity as it is read. A
 failure pulses ``perr`` once for that beat and sets err on the frame's last
 beat. It does not pulse ``frame_err``, which is counted at commit.
 
-4.7.6 Storage
+4.7.7 Storage
 ~~~~~~~~~~~~~
 
 The following table lists the storage, with widths for the default build.
@@ -1403,21 +1487,22 @@ The following table lists the storage, with widths for the default build.
 Store             Depth                   Width   Kind
 ================= ======================= ======= =================================
 Frame buffer      ``CFG.frame_words``     264     ``mtsu_ram_1r1w``
-End record queue  ``CFG.desc_depth``      50      ``mtsu_ram_1r1w``
-End record fetch  4                       50      ``mtsu_fifo_reg``
-Descriptor queue  ``CFG.desc_depth``      146     ``mtsu_ram_1r1w``
+End record queue  ``CFG.desc_depth``      51      ``mtsu_ram_1r1w``
+End record fetch  4                       51      ``mtsu_fifo_reg``
+Descriptor queue  ``CFG.desc_depth``      147     ``mtsu_ram_1r1w``
+Frame check tags  7                       52      flops
 Write queue       4                       318     flops
-Stamp FIFO        16                      128     ``mtsu_fifo_reg``
+Stamp FIFO        32                      128     ``mtsu_fifo_reg``
 Descriptor fetch  4                       146     ``mtsu_fifo``
 Output FIFO       4                       417     ``mtsu_fifo_reg``
 ================= ======================= ======= =================================
 
-``mtsu_fifo_reg`` keeps DEPTH - 1 entries behind its head register (15 in the
+``mtsu_fifo_reg`` keeps DEPTH - 1 entries behind its head register (31 in the
 stamp FIFO). Both FIFOs read their entries through a copy padded with zeros
 to a power of two, so a depth that is not one never lets the read pointer
 select past the last entry.
 
-4.7.7 Rates
+4.7.8 Rates
 ~~~~~~~~~~~
 
 A 64-byte frame takes two beats, so back-to-back 64-byte frames at line rate
@@ -1427,20 +1512,23 @@ cycle in four. Frames of 65 and 66 bytes take three beats and need about
 slowly fills and some of them are dropped and counted. Every delivered frame
 keeps its own stamp.
 
-4.7.8 Reset
+4.7.9 Reset
 ~~~~~~~~~~~
 
-``rst_n`` clears all pointers, counters and queues. ``tvalid`` is low while
-the reset is asserted, frames in flight are lost without a count, and a word
-in the first cycle after release is accepted. Start numbers are expected to
+``rst_n`` clears all pointers, counters, queues and the frame check.
+``tvalid`` is low while the reset is asserted, frames in flight are lost
+without a count, and a word in the first cycle after release is accepted. Start numbers are expected to
 restart from zero, as the decoder shares the reset.
 
-4.7.9 Verification
+4.7.10 Verification
 ~~~~~~~~~~~~~~~~~~
 
 The unit testbench drives decoder words and stamps directly and checks every
 byte, ``tkeep``, ``tlast``, TUSER and the event counts against its own model
-of the expected frames. Delivered frames are matched to expected frames by
+of the expected frames. Every frame of 5 bytes or more ends with its FCS,
+computed by a bit-serial CRC-32 in the testbench, and the expected ``fcs``,
+``err`` and status follow from that CRC over the delivered bytes, the length
+and truncation. Delivered frames are matched to expected frames by
 stamp, and the frames skipped over must equal the ``drop`` count. The
 following table lists the scenarios. Each runs in both simulators with the
 default build and with a 300-word buffer and 100-entry descriptor queue.
@@ -1450,7 +1538,9 @@ Scenario                    Checks
 =========================== =====================================================
 64-byte line rate           4,000 frames, ``tready`` low one cycle in four, no drop
 65-byte line rate           15,000 frames, same backpressure, drops counted
-Random length               1 to 2,000 bytes, cancels, decode and parity errors
+FCS sweep                   Every length from 1 to 300 bytes, every third FCS bad
+Random length               1 to 2,000 bytes, cancels, decode and parity
+                            errors, 12 % bad FCS
 Truncation                  Limit 700, lengths around the limit
 Parity flips                Random bit flips in the buffer under traffic
 Directed parity             One data and one parity flip, exact ``perr`` count
@@ -1459,15 +1549,14 @@ Resync                      One stamp withheld, one ``resync``
 Reset in traffic            Reset mid-frame, a start in the first cycle after it
 =========================== =====================================================
 
-The unit alone has been synthesized at the slow corner. Under ideal clocks
-with wire loads by fan-out, every path between its registers meets the clock
-by 252 ps or more, and the layout estimate of synthesis gives +33 ps. The
-worst path of the unit alone starts at the decoder word input, which the
-unit constraints take to arrive half a cycle late, and misses by 66 ps. In
-the whole design that input leaves a register of the decoder, and the worst
-path of the frame output meets the clock by 27 ps (``make synth``), on the
-descriptor prefetch of the reader. Every writer path meets it by more than
-33 ps. Layout has not been run.
+The unit alone, with the frame check, has been synthesized at the slow
+corner (``make synth-units``). Under ideal clocks with wire loads by fan-out,
+every path between its registers meets the clock by 142 ps or more, the
+worst being the byte shift of the frame check, and the layout estimate of
+synthesis gives +110 ps. The worst path of all starts at the decoder word
+input, which the unit constraints take to arrive half a cycle late, and meets
+the clock by 9 ps. Hold at the fast corner is met by 16 ps. The whole design
+has not been synthesized with the frame check, and layout has not been run.
 
 4.8 Time-of-day counter
 -----------------------
@@ -1509,7 +1598,13 @@ The applied rate word is ``tod_cfg.rate`` clamped to ``tod_cfg.nominal`` ±
 ``tod_cfg`` changes. The nominal value less the limit must be positive.
 ``rate`` leads the published bus by 28 cycles: the rate visible in cycle c is
 the difference between the time base published in cycle c + 28 and the one
-published in cycle c + 27.
+published in cycle c + 27. A change of ``tod_cfg`` at edge w therefore
+first shows in R(w + 32) as defined in interface specification section
+7.1. The register block changes all three rate fields on the edge of the
+write, so that latency holds for each of them. It is kept fixed rather
+than short, because the published bus shows values counted 28 cycles
+earlier, and a rate taken sooner would need the PPS lead and the segmented
+adds to be given up.
 
 Steps
 ~~~~~
@@ -1730,6 +1825,29 @@ bit at the next edge, and ``irq`` is registered from the OR of both masked
 status registers, so an enabled event in cycle e raises ``irq`` from cycle
 e + 3. A set and a clear in one cycle leave the bit set.
 
+Each port page counts the fields of its ``port_evt_t`` in one
+``mtsu_count_bank``, and six of them also set the port's bits of IRQ_STATUS.
+The following table gives the counter and the interrupt source of every
+field.
+
+================= =============== ===============
+Field             Counter         Source
+================= =============== ===============
+``mismatch``      MISMATCH_i
+``gray_jump``     GRAY_JUMP_l     GRAY (any lane)
+``port_fault``    FAULT_CNT       FAULT
+``blk_err``       BLK_ERR_CNT
+``frame``         FRAME_CNT
+``frame_err``     FRAME_ERR_CNT
+``drop``          DROP_CNT        DROP
+``cancel``        CANCEL_CNT
+``trunc``         TRUNC_CNT
+``resync``        RESYNC_CNT      RESYNC
+``perr``          PERR_CNT        PERR
+``stamp_invalid`` STAMP_INV_CNT
+``fcs_err``       FCS_ERR_CNT     FCS
+================= =============== ===============
+
 SERVO_STEP_CNT and the SERVO_STEP interrupt count ``servo_step_ack``, the
 servo steps that were issued. ``servo_evt.step`` and ``servo_evt.kind`` are
 not used by the register block.
@@ -1772,8 +1890,13 @@ step with a port's zero-size step of the same cycle.
 
 The rate word toward the time-of-day counter is registered from
 ``servo_rate`` while SERVO_CTRL.EN is set and from RATE_HI and RATE_LO
-otherwise, so it follows either source one cycle later. RATE writes under the
-servo are stored and read back.
+otherwise. It follows ``servo_rate`` one cycle later. A RATE_HI write is
+taken from the write port in the cycle in which it takes effect, so the word
+changes on the same edge as RATE_HI itself and as the nominal rate and rate
+limit outputs, and the three registers share the latency of interface
+specification section 7.1. A servo rate therefore reaches R(n) 33 edges
+after ``servo_rate`` changes. RATE writes under the servo are stored and
+read back.
 
 Verification
 ~~~~~~~~~~~~
@@ -1784,8 +1907,10 @@ configuration outputs in reset and after traffic, an access in the first
 cycle after each reset, random reads and writes with random strobes, gaps
 and response stalls, counters against random event pulses, live and RC
 status reads, and a reset in mid-traffic. Directed cases cover an event and
-a read of its counter in one cycle, the counter carry, the interrupt latency
-and W1C of both status registers, the snapshot, the step request and BUSY,
+a read of its counter in one cycle (DROP_CNT and FCS_ERR_CNT), the counter
+carry, FCS_ERR_CNT under back-to-back pulses, the interrupt latency and W1C
+of both status registers, the FCS source of each port as the only enabled
+source, the snapshot, the step request and BUSY,
 CAL_LOG2 clamping, the calibration pulses and write-only bits, the mailbox
 commit cycle and offset with an offset write queued behind it, the rate
 under the servo, and the step arbitration: a servo step alone, ISSUE refused

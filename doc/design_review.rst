@@ -290,3 +290,57 @@ passes both in both simulators.
      - ``servo_stale`` (unit case, and the top-level test at
        SERVO_STEP_COUNT 1 and 2)
 
+
+5. Review of the frame check addition
+=====================================
+
+The plan of the frame check (design document, section 4.7.5) was read in
+the same way before its RTL was written, with cases worked through its
+meeting with the writer and the committer. The following table lists the
+cases found and their fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 12
+     - The end record of frame A is held back by the check's latency while
+       frame B behind it is dropped or cancelled. B's record, which skips
+       the check, reaches the committer first, the committer meets B's
+       number against A's stamp and resynchronizes, and A loses its stamp.
+     - high
+     - Every record of the writer (end, truncation, drop and cancel) passes
+       through the check, one in-order delay of ``FCS_LATENCY`` cycles,
+       before the end pointer and the resolved number move.
+     - ``fcs_behind_good``, the committer's start number assertion
+   * - 13
+     - With the descriptor queue nearly full the writer keeps frame B while
+       A's record is still in the delay and not yet counted. B finds no
+       slot at the committer, and rewinding B would put the write pointer
+       under frame C, whose words are then overwritten while C leaves with
+       a valid stamp.
+     - high
+     - The writer counts a descriptor from its decision to keep a frame, so
+       the frames in the delay and those waiting for stamps are counted, a
+       kept frame always finds a slot and only the writer drops frames.
+       Assertions state that no descriptor or end record write finds its
+       queue full.
+     - ``fcs_desc_full`` (64-entry descriptor queue), ``a_desc_write_room``
+       and ``a_desc_reserved`` in every test
+   * - 14
+     - A frame whose data fill two beats exactly ends with a terminate block
+       that carries no byte, in a later word. A finishing stage built for 1
+       to 32 bytes advances the state by a whole beat, and a good frame is
+       flagged bad with its stamp invalid. A truncation at a multiple of 32
+       bytes and a fault just after a full beat end in the same way.
+     - medium
+     - The finishing stages take 0 to 32 bytes, and 0 leaves the state as it
+       stands.
+     - ``frame_fcs`` (every length, ends alone after a full beat),
+       ``fcs_positions`` (starts at all four block positions, no good frame
+       flagged), ``fcs_trunc`` at 64 and 128 bytes

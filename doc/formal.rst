@@ -29,30 +29,39 @@ the prover and once as concurrent SVA for the simulator. The concurrent forms ru
 with seed 1, together with the assertions at the end of each unit.
 
 ``make formal`` runs every proof and then the five simulation runs. A proof
-passes only when SymbiYosys reports PASS. A failure, an unknown result, a
-timeout (120 s per proof, 480 s for the frame output) or a tool that cannot
-run fails the target. Logs and a summary are written to ``build/formal``.
+passes only when SymbiYosys reports PASS, which a cover task reports only
+when every cover is reached. A failure, an unknown result, a timeout (120 s
+per proof, 480 s for each frame output task) or a tool that cannot run fails
+the target. Logs and a summary are written to ``build/formal``.
 
 2. Proofs
 =========
 
 The following table lists the proofs. The first five are unbounded. The PDR
 engine of ABC finds an inductive invariant, and the k-induction of the
-dual-clock FIFO closes at depth 16. The frame output proof is bounded: it
-holds for every input sequence of up to 17 cycles from reset (section
-5).
+dual-clock FIFO closes at depth 16. The frame output proofs are bounded
+(section 5). Task ``bmc`` covers every input sequence of up to 23 cycles
+from reset. Task ``drain`` runs to 24 cycles with decoder words in the first
+8 cycles only, and task ``reach`` shows that its covers are met within those
+24 cycles. Task ``bmc`` found an overflow of the stamp FIFO, which was
+fixed (6.1).
 
-===================== =============== ================================= ==================
-Proof (file, task)    Unit            Size                              Engine
-===================== =============== ================================= ==================
-mtsu_fifo.sby, depth3 mtsu_fifo       DEPTH 3, WIDTH 1                  abc pdr
-mtsu_fifo.sby, depth4 mtsu_fifo       DEPTH 4, WIDTH 1                  abc pdr
-mtsu_axil_slave.sby   mtsu_axil_slave as built (WR_DEPTH 2, RD_DEPTH 4) abc pdr
-mtsu_pcs_decode.sby   mtsu_pcs_decode as built, descrambler cut         abc pdr
-mtsu_cdc_fifo.sby     mtsu_cdc_fifo   DEPTH 4, WIDTH 1, free clocks     smtbmc yices, k 16
-mtsu_frame_out.sby,   mtsu_frame_out  6 buffer words, 2 descriptors,    abc bmc3, 17
-bmc                                   frames up to 96 bytes             cycles
-===================== =============== ================================= ==================
+========================= =============== ================================= ==================
+Proof (file, task)        Unit            Size                              Engine
+========================= =============== ================================= ==================
+mtsu_fifo.sby, depth3     mtsu_fifo       DEPTH 3, WIDTH 1                  abc pdr
+mtsu_fifo.sby, depth4     mtsu_fifo       DEPTH 4, WIDTH 1                  abc pdr
+mtsu_axil_slave.sby       mtsu_axil_slave as built (WR_DEPTH 2, RD_DEPTH 4) abc pdr
+mtsu_pcs_decode.sby       mtsu_pcs_decode as built, descrambler cut         abc pdr
+mtsu_cdc_fifo.sby         mtsu_cdc_fifo   DEPTH 4, WIDTH 1, free clocks     smtbmc yices, k 16
+mtsu_frame_out.sby, bmc   mtsu_frame_out  6 buffer words, 2 descriptors,    abc bmc3, 23
+                                          frames up to 96 bytes, check      cycles
+                                          result free
+mtsu_frame_out.sby, drain mtsu_frame_out  as bmc, words in steps 0 to 7     abc bmc3, 24
+                                                                            cycles
+mtsu_frame_out.sby, reach mtsu_frame_out  as drain                          smtbmc boolector,
+                                                                            cover, 24 cycles
+========================= =============== ================================= ==================
 
 3. Properties
 =============
@@ -178,12 +187,24 @@ status valid and the same two marks in its ``frac`` field. The expected
 length of the followed frame is rebuilt from its input words and cut at the
 maximum frame length. A pulse on ``drop`` belongs to the frame that was open
 in the writer, which is the frame open before the input word of two cycles
-earlier. The following table lists the properties.
+earlier.
+
+The harness frames carry no FCS, and the CRC of 256-bit beats would only
+slow the solver, so the result of the frame check (``done_fail`` of
+``mtsu_frame_fcs``) is cut to a free input in every cycle. The simulation
+run forces it to a random value instead, failing one frame in four. The
+properties therefore say nothing of the CRC. They state only that the
+result stays with its frame, in order and in lockstep with the stamp. The
+CRC itself is checked by the frame check's own unit test. The following
+table lists the properties.
 
 ==================== ================================================================
 Property             Statement
 ==================== ================================================================
-stamp_valid          Every first beat on the stream carries status valid
+stamp_status         Every first beat on the stream carries status valid or invalid
+check                The first beat of a frame carries status valid exactly when its
+                     last beat has ``fcs`` clear, and a last beat with ``trunc`` has
+                     ``fcs`` set
 own_stamp            The marks in ``frac`` of every first beat equal the marks of its
                      data, so the followed frame carries its own stamp and no other
                      frame carries it
@@ -248,9 +269,12 @@ pointer_range          committer          Fetch and commit indices lie in the qu
 read_range             reader             The descriptor index lies in the queue, and
                                           the beat index within the head frame
 desc_reserved          ``mtsu_frame_out`` Descriptors reserved by the writer equal the
-                                          records in the write queue, the end record
-                                          queue, the fetch FIFO and the descriptor
-                                          queue on their way to the reader
+                                          records in the write queue, the frame check,
+                                          the end record queue, the fetch FIFO and the
+                                          descriptor queue on their way to the reader
+desc_write_room        ``mtsu_frame_out`` A descriptor is written only while fewer than
+                                          ``desc_depth`` descriptors wait for the
+                                          reader
 track, out_track       harness            The tracking state of the followed frame is
                                           consistent (started before it ends, its
                                           beat count within its length, a newer frame
@@ -277,11 +301,15 @@ The proofs assume the following of the environment.
   which the stamp calculator's limit of 64 cycles from a start to its stamp
   (Melfi-TSU Microarchitecture, section 3.6) implies at one start per
   cycle. The maximum frame length is constant and at most 96 bytes.
+* In the frame output tasks ``drain`` and ``reach`` (harness parameter
+  ``WORD_CYCLES`` of 8), decoder words come only in steps 0 to 7 of the
+  run. Stamps, TREADY and reset stay free in every cycle.
 
 The decoder proof cuts out ``mtsu_descrambler``, so its outputs are free and
 any block may decode to any type in any cycle, the first block after a
-restart included. Other input fields (tags, depths, lanes) are free inputs
-that no property reads.
+restart included. The frame output proofs cut the result of the frame check
+to a free input (section 3.5). Other input fields (tags, depths, lanes) are
+free inputs that no property reads.
 
 5. Limits
 =========
@@ -295,16 +323,39 @@ the FIFOs with one-bit words only, which is enough because they never look
 at their data. The dual-clock FIFO is proved at DEPTH 4 with resets entered
 together. A reset of one side alone is outside its use.
 
-The frame output proof is bounded at 17 cycles from reset. Its cover run
-(task ``reach`` of the same file, also 17 cycles, outside ``make formal``)
-reaches a dropped followed frame in cycle 8, a start wait of 4 cycles in
-cycle 15 and the last beat of a delivered followed frame in cycle 16. It does
-not reach a newer frame on the stream after a delivered or dropped followed
-frame, so ``order`` is checked by the simulation run alone, and few frames
-fit in the bound. The simulation run of the same harness covers long traffic
-(6. Results). The data bits of a frame other than its two marks, the ``err``
-flag and the parity path are not checked here. The frame output unit test
-covers them.
+The frame output proofs are bounded. Steps are numbered as SymbiYosys
+reports them, from the reset in step 0, and a proof of depth N checks steps
+0 to N - 1. The frame check holds every end record for 7 cycles before the
+committer sees it, so the followed frame reaches the stream in step 22 at
+the earliest and a frame behind it in step 23. Task ``bmc`` holds every
+input free to depth 23. Task ``drain`` runs to depth 24 with decoder words
+in steps 0 to 7 only, so the frames started there drain through the check,
+the committer and the reader while stamps, TREADY and reset stay free. All
+inputs free to depth 24 passed once (section 6),
+but its solver time alone was 363 s under load, too close to the time
+budget of the target.
+
+The cover run (task ``reach``, the harness of ``drain``, depth 24) must
+reach every cover, and a cover not reached fails ``make formal``. The
+following table gives the step in which each is first reached.
+
+==================== ===== ==========================================================
+Cover                Step  Event
+==================== ===== ==========================================================
+c_tag_dropped        7     ``drop`` counts the followed frame
+c_buffer_full        9     The followed frame is dropped because a beat does not fit
+                           in the frame buffer
+c_start_wait         22    A committed frame waits 4 cycles with TREADY high
+c_tag_passed         22    The last beat of the followed frame, which passed the check
+c_tag_failed         22    The last beat of the followed frame, which failed the check
+c_newer_after_tag    23    The last beat of a frame started after the followed frame,
+                           which was delivered before it
+==================== ===== ==========================================================
+
+Few frames fit in 24 steps. The simulation run of the same harness covers
+long traffic (6. Results). The data bits of a frame other than its two
+marks, the ``err`` flag, the parity path and the CRC are not checked here.
+The frame output and frame check unit tests cover them.
 
 The unbounded proof of the frame output is not closed. Two tasks of the same
 file try it, outside ``make formal``. Task ``prove`` (ABC PDR), run before
@@ -315,7 +366,8 @@ and fails its induction step on ``tag_beat``. The step starts from a state
 that no run from reset reaches: a beat marked as the followed frame's waits
 in the output FIFO before that frame has started, and leaves the unit as a
 last beat whose TKEEP, beat count or ``trunc`` does not match the frame.
-The run took 146 s (77 s of processor time) on the shared machine. Closing
+The run took 146 s (77 s of processor time) on the shared machine. Neither
+task was run again after the frame check was added. Closing
 the induction needs invariants on the content of every store that a frame
 passes through, which are not written yet. They
 are the marks and fields of each entry of the write queue, the frame buffer,
@@ -330,26 +382,48 @@ packed vector for these invariants.
 ==========
 
 The following table gives the proof results of one ``make formal`` run with
-three proofs side by side (``FORMAL_JOBS=3``), in which every proof and
-simulation run passed. The machine was shared with other jobs at a load
-average above 30 on 8 cores, so the times are long. The whole target,
-simulation runs included, took 3 min 24 s.
+three proofs side by side (``FORMAL_JOBS=3``), on a machine shared with other
+jobs at a load average near 10 on 8 cores. The whole target, simulation runs
+included, took about 3 min 50 s. Every proof and simulation run passed.
 
 ============================= ========== ========
 Proof                         Result     Time
 ============================= ========== ========
-mtsu_fifo, depth3             PASS       26 s
-mtsu_fifo, depth4             PASS       6 s
-mtsu_axil_slave               PASS       115 s
-mtsu_pcs_decode               PASS       40 s
-mtsu_cdc_fifo                 PASS       6 s
-mtsu_frame_out, bmc           PASS       171 s
+mtsu_frame_out, bmc           PASS       224 s
+mtsu_frame_out, reach         PASS       74 s
+mtsu_frame_out, drain         PASS       121 s
+mtsu_axil_slave               PASS       61 s
+mtsu_pcs_decode               PASS       13 s
+mtsu_fifo, depth3             PASS       7 s
+mtsu_fifo, depth4             PASS       2 s
+mtsu_cdc_fifo                 PASS       3 s
 ============================= ========== ========
 
-In earlier runs, before the invariants of section 3.6, the whole target
-took 34 s on a lightly loaded machine and the frame output proof 47 s on a
-shared one. In another run under heavy load ``mtsu_axil_slave`` ran past its 120 s timeout
-and failed the target.
+In an earlier revision, before the invariants of section 3.6, a
+run under heavy load saw ``mtsu_axil_slave`` pass its 120 s timeout.
+
+The following table gives the solver time of the frame output proof by
+depth, all inputs free, with the 32-entry stamp FIFO at a load average near
+20. ABC
+checks every step in turn, so the time at a depth includes all steps before
+it. Step 22 is the first in which a frame can reach the stream, and the time
+grows about threefold with each step from there. Task ``drain`` took 36 s
+of solver time to depth 24 in another run, at a load average near 10.
+
+===== ============
+Depth Solver time
+===== ============
+17    17 s
+20    24 s
+21    27 s
+22    40 s
+23    138 s
+24    363 s
+===== ============
+
+Before the frame check was added, a frame reached the stream 7 steps
+sooner and the same growth began there, so 17 steps took 28 s and 18 steps
+166 s.
 
 The following table gives the simulation runs of the same target, each with
 seed 1. The FIFO harness runs at DEPTH 3, and the frame output harness at
@@ -360,13 +434,31 @@ with frames of up to 128 bytes and a reset every 4,000 cycles.
 Harness                   Result   Cycles         Seen
 ========================= ======== ============== ===================================
 mtsu_fifo_props           pass     4,000          336 marked words delivered
-mtsu_axil_slave_props     pass     4,000          173 marked writes, 198 marked reads
+mtsu_axil_slave_props     pass     4,000          176 marked writes, 193 marked reads
 mtsu_pcs_decode_props     pass     6,000          2,396 starts, 24 aborts
 mtsu_cdc_fifo_props       pass     6,000 (write)  702 marked words delivered
-mtsu_frame_out_props      pass     40,000         6,896 frames delivered, 872 dropped,
+mtsu_frame_out_props      pass     40,000         5,836 frames delivered, 1,688 dropped,
                                                   10 followed frames delivered
 ========================= ======== ============== ===================================
 
-No proof failed or stayed undecided. The simulation runs include resets in
-mid-traffic, and the decoder run includes port faults and losses of
-alignment.
+The simulation runs include resets in mid-traffic, and the decoder run
+includes port faults and losses of alignment. No proof stayed undecided.
+
+6.1 Stamp FIFO overflow
+-----------------------
+
+With a 16-entry stamp FIFO, task ``bmc`` failed ``stamp_room`` in step 20.
+The reset is held in step 0. From step 1 on, every decoder word ends the open frame and starts the next,
+and the stamp of every start arrives in the next cycle. The first end record
+leaves the frame check in step 13, and from then on the committer resolves
+at most one frame a cycle while a new stamp arrives every cycle, so the
+backlog of stamps does not shrink. In step 19 a stamp arrives while 16
+stamps wait in the 16-entry stamp FIFO (``fifo_ready`` low), and it is lost.
+
+The interface of the frame output allows a start in every decoder word and a
+stamp at any time up to 64 cycles after its start, so this was a fault of
+the unit, not of the harness. Before the frame check, the first record
+reached the committer 7 cycles sooner and the backlog stayed below 16. The
+simulation runs did not reach it, because their frames are longer. The
+stamp FIFO now holds 32 entries (design document, section 4.7.4), and
+``bmc`` passes.

@@ -17,9 +17,10 @@ The block implements the 100GBASE-R receive PCS without FEC: block lock,
 alignment marker lock against a programmable marker table, lane deskew and
 reordering, descrambling and 64b/66b decoding. It drops no frame silently.
 Every error that the PCS detects marks the frame it touched, and every frame
-that cannot be delivered is counted. The FCS is not checked, so a corruption
-that the PCS cannot see (such as a lane slip between two markers) is left to
-the FCS check of the host.
+that cannot be delivered is counted. The frame check sequence of every
+stored frame is checked as well, so a corruption that the PCS cannot see
+(such as a data bit error that keeps its sync header, or a lane slip between
+two markers) marks the frame and invalidates its stamp.
 
 2. Ports
 ========
@@ -128,7 +129,7 @@ Markers are removed and do not advance the descrambler. Control block types
 0x1E, 0x4B, 0x78 and the eight terminate types are decoded. A start block
 (0x78) opens a frame whose data begin with the next block. The preamble and
 SFD are not delivered, so a frame runs from the destination address to the
-FCS. The FCS is delivered and not checked.
+FCS. The FCS is delivered and checked (section 6.3).
 
 4.3 Skew and faults
 -------------------
@@ -173,8 +174,8 @@ is low. Frames leave in arrival order.
 
 The following table gives the TUSER layout (``mtsu_pkg::tuser_t``, 128
 bits). Stamp fields are meaningful on the first beat and zero on other beats.
-The error and truncation bits are meaningful on the last beat and zero on
-other beats. A frame of one beat carries both.
+The error, truncation and FCS bits are meaningful on the last beat and zero
+on other beats. A frame of one beat carries both sets.
 
 ========== ======== ==========================================================
 Bits       Field    Meaning
@@ -184,10 +185,11 @@ Bits       Field    Meaning
 93:46      sec      Stamp, seconds
 109:94     epoch    Epoch of the time of day used for the stamp
 111:110    status   0 invalid, 1 degraded, 2 valid
-112        err      A decode error, port fault, parity error or truncation
-                    touched the frame
+112        err      A decode error, port fault, parity error, truncation or
+                    FCS failure touched the frame
 113        trunc    The frame was cut at the maximum frame length
-127:114    rsvd     Zero
+114        fcs      The frame failed its FCS check (section 6.3)
+127:115    rsvd     Zero
 ========== ======== ==========================================================
 
 6.3 Drops and errors
@@ -204,6 +206,26 @@ the deskew or frame storage sets ``err`` on the frame it touched. A frame
 whose start block, or the block before it in the aggregate stream, is read
 with a parity error may be lost, because the descrambler carries the error
 into the next block. It is then counted only as a block error.
+
+Every stored frame is checked against its CRC-32 frame check sequence
+(IEEE 802.3, clause 3.2.9) over its delivered bytes, from the destination
+address through the four FCS bytes. A frame fails the check when the CRC-32
+of those bytes does not leave the residue of a correct frame, when it is
+shorter than 5 bytes, or when it was truncated, because truncation cuts off
+its FCS. A frame that fails is delivered whole with ``err`` and ``fcs`` on
+its last beat, and its stamp status on the first beat is 0 (invalid), since
+its start block may have been read from the wrong place. The stamp fields
+keep their values. The port's FCS_ERR_CNT and FRAME_ERR_CNT count it, and
+IRQ_STATUS.FCS is set. A frame that ends with ``err`` for a decode error, port fault or
+parity error in the deskew storage is checked in the same way, so it also
+carries ``fcs`` whenever its delivered bytes fail. A parity error found in
+the frame buffer as a beat is read sets ``err`` only, because the check
+runs on the bytes as they are written. Dropped and cancelled frames are not
+checked.
+
+The check lies between the frame's end entering the frame buffer and its
+commit to the descriptor queue, and adds 7 core cycles to the latency of
+every frame. The order of frames, stamps and counts is unchanged.
 
 Back-to-back 64-byte frames use 52 % of the output cycles, so they are all
 delivered with TREADY low one cycle in four. Frames of 65 to about 70 bytes
@@ -231,6 +253,27 @@ limit register.
 ToD(n) and E(n) denote the time of day and the time base at core clock edge
 n. The time base is never stepped. The time of day moves only by its rate,
 except at a step.
+
+The time base advances from edge n to edge n + 1 by the applied rate R(n),
+which is the clamp of the rate, nominal rate and rate limit registers as
+they stand after edge n - 32. A write of RATE_HI, NOMINAL_HI or RATE_LIMIT
+that takes effect at edge w (section 5.1) therefore leaves R(w + 31) at the
+old value and gives the new one to R(w + 32), so E(w + 33) - E(w + 32) is
+the first advance at the new rate. The latency is the same for the three
+registers and for writes that follow each other closely, which apply in
+order, each 32 edges after its own edge. It is fixed by the time-of-day
+counter, which clamps the rate in pipeline stages, adds it in short
+segments to meet the core clock, and publishes the time 16 cycles after
+the last add so that the PPS output sees every tick before its edge
+(section 7.4.1).
+
+The stamp calculator and the reference capture scale the time between two
+edges with the applied rate as it leaves the clamp, which is 28 edges ahead
+of the rate that the time base advances by. For 28 edges after a change of
+the applied rate, a stamp (section 7.5) or a captured instant (section 8.1)
+can therefore differ from its definition by the fraction of a cycle times
+the change of rate, at most 7.8 ps at the largest rate limit and 0.35 ps at
+the reset limit. Outside those edges the definitions hold exactly.
 
 7.2 Steps and epochs
 --------------------

@@ -155,12 +155,49 @@ became ``x_c |= ~ACC_W'(gate_q)``, and ``y_b = ~ofs_ext`` became ``y_b |=
 the operand and its role are unchanged. The CI run of ``make mutants`` on
 this tree killed all 36.
 
+2.2 Frame check draw
+--------------------
+
+When the frame check joined the frame output, a third draw added four rows
+for ``mtsu_frame_fcs`` (m39 to m42) with
+``draw.py --add --count 2 --units mtsu_frame_fcs``. The draw names
+``frame_out`` as their test, because the frame output's file list is the
+first in ``dv/tests/unit.txt`` to read the unit. Each row was also run
+against the unit's own test ``frame_fcs``, with a copy of the table that
+names it. The following table gives the counts of their first run, with
+``run.py --only m39 m40 m41 m42``.
+
+============= ======= ======== ======== ====== ========
+Unit test     Control Datapath Mutants  Killed Survived
+============= ======= ======== ======== ====== ========
+frame_out     2       2        4        3      1
+frame_fcs     2       2        4        3      1
+============= ======= ======== ======== ====== ========
+
+Both tests killed m39, m41 and m42 with an error from a testbench check
+against their own CRC-32. Both passed on m40, which changes the reset value
+of a flag that is never read before it is loaded. m40 is equivalent to the
+design, as section 3 shows, and is waived. The table now holds 40 rows. The
+rows of the other units were not run again for this draw, except the four
+``frame_out`` rows m11, m14, m19 and m23, which the frame check changes
+reach and which were all killed.
+
 3. Survivors
 ============
 
 The first run left three survivors, none of them equivalent to the design.
 Each got a new check, and a second run of the whole table with
-``make mutants`` killed all 30 mutants. No mutant is waived.
+``make mutants`` killed all 30 mutants.
+
+m40 of the frame check draw is waived. Its line resets ``adv2_short_q`` to
+one instead of zero. The flag is read only with ``adv2_valid_q``, which is
+reset in the same cycle and is set only in the cycle after ``adv1_valid_q``,
+when the flag is loaded. ``eqy`` proves the mutant equal to the unit with
+``dv/mutants/m40.eqy``, in which the flag and its valid bit stay in one
+partition. The proof is run with
+``eqy -f dv/mutants/m40.eqy -d build/mutants/m40/eqy`` after ``run.py`` has
+built the mutant copy. The same script applied to the copy of m39, a fault
+that the tests kill, fails as it should.
 
 The following table gives the three survivors of the first run and the check
 that now kills each.

@@ -51,7 +51,8 @@ LANE_LOCK                       Crosses to each lane clock by handshake and appl
                                 at the next block boundary of that lane
 MARKER_n, MARKER_INTERVAL       At the next block checked by marker lock
 TRK_LOOP, TRK_SETTLE            At the next tracker update
-RATE_HI, NOMINAL_HI, RATE_LIMIT At the next core edge of the time-of-day counter
+RATE_HI, NOMINAL_HI, RATE_LIMIT In the applied rate 32 core edges after the write
+                                (section 7.1)
 REF_PERIOD                      At the end of a tick search of the PPS output,
                                 59 edges after the write when no step is near it
                                 (section 7.4.3). The reference capture takes it at
@@ -158,13 +159,16 @@ Offset Name              Access Reset        Fields
 0x240  FAULT_CNT         RO     0x00000000   port faults
 0x244  BLK_ERR_CNT       RO     0x00000000   error blocks outside frames
 0x248  FRAME_CNT         RO     0x00000000   frames delivered
-0x24C  FRAME_ERR_CNT     RO     0x00000000   frames ended with an error
+0x24C  FRAME_ERR_CNT     RO     0x00000000   frames ended with an error (counted as they are
+                                             stored, so not for a parity error found at read)
 0x250  DROP_CNT          RO     0x00000000   frames dropped
 0x254  CANCEL_CNT        RO     0x00000000   frames cancelled
 0x258  TRUNC_CNT         RO     0x00000000   frames truncated
 0x25C  RESYNC_CNT        RO     0x00000000   stamp and frame resynchronizations
 0x260  PERR_CNT          RO     0x00000000   parity errors
-0x264  STAMP_INV_CNT     RO     0x00000000   stamps issued with status invalid
+0x264  STAMP_INV_CNT     RO     0x00000000   stamps issued with status invalid by the stamp
+                                             calculator (not those set invalid by the FCS check)
+0x268  FCS_ERR_CNT       RO     0x00000000   frames that failed the FCS check
 ====== ================= ====== ============ ====================================================
 
 Status registers marked live show the state of the port in the cycle after
@@ -179,7 +183,7 @@ of its lane, and it reaches the register a few core cycles after the error.
 5.5 Interrupts
 --------------
 
-IRQ_STATUS holds five sources for each port, at bits 8p to 8p + 4 for port
+IRQ_STATUS holds six sources for each port, at bits 8p to 8p + 5 for port
 p, as listed in the following table. Bits of ports that are not built read
 as zero, and IRQ_MASK has the same layout.
 
@@ -191,6 +195,7 @@ Bit    Name         Set by
 8p+2   PERR         A parity error
 8p+3   GRAY         A Gray jump on any lane of the port
 8p+4   RESYNC       A stamp and frame resynchronization
+8p+5   FCS          A frame that failed the FCS check
 ====== ============ =============================================================
 
 REF_IRQ_STATUS holds the sources of the reference capture unit and the

@@ -9,11 +9,12 @@ The block is laid out on ASAP7 by the stock OpenROAD flow, which takes the
 synthesized netlist as it is and runs floorplan, placement, clock tree,
 global and detailed routing, fill and the final report. The settings are in
 ``syn/layout/config.mk`` and the constraints are those of synthesis
-(``syn/constraints.sdc``). ``make pnr`` synthesizes, lays out every netlist,
-prints the figures and runs the equivalence check. ``make pnr-layout``,
-``make pnr-report`` and ``make lec`` run these steps alone.
-``make synth-reduced`` and ``make pnr-reduced`` do the same for the reduced
-build (one port, deskew depth 16). The tools behind each target are listed in
+(``syn/constraints.sdc``). ``make pnr`` synthesizes and times the default
+build, synthesizes the reduced build (one port, deskew depth 16) and each
+unit, lays out those netlists, prints the figures and runs the equivalence
+check. ``make pnr-layout``, ``make pnr-report`` and ``make lec`` run these
+steps alone, and ``make synth-reduced`` and ``make pnr-reduced`` do the same
+for the reduced build only. The tools behind each target are listed in
 the tool flow document (``tools/``).
 
 The following table gives the settings that apply to every layout.
@@ -156,41 +157,41 @@ Hold, fast corner (ps)          +3               +3
 
 The reduced build (one port, deskew depth 16) holds every unit and the top
 level, with one port instead of two, and its RAMs on 74
-``fakeregfile_64x64`` and 4 ``fakeregfile_32x46`` macros. On this revision
-it was synthesized with ``make synth-reduced`` (207,852 cells, 52,131 um2,
-setup +3 ps with ideal clocks and +120 ps by the layout estimate, hold
-+12 ps) and laid out with ``make pnr-reduced`` on four cores of an
-otherwise quiet machine.
+``fakeregfile_64x64`` and 4 ``fakeregfile_32x46`` macros. On the revision
+with the frame check it was synthesized with ``make synth-reduced``
+(223,703 cells, 54,445 um2, setup -1 ps with ideal clocks and +107 ps by the
+layout estimate, hold +11 ps) and laid out by the layout step of
+``make pnr`` on five cores, beside a two-core CI run.
 
-The following table gives its figures, as ``make synth-reduced`` and
-``make pnr-reduced`` measured them. The slacks are the worst of each corner
-on the extracted layout.
+The following table gives its figures, as the layout report of
+``make pnr`` measured them. The slacks are the worst of each corner on the
+extracted layout.
 
 =============================== ===============================================
 Figure                          Value
 =============================== ===============================================
-Layout cells                    235,726 and 78 register-file macros
-Cell area                       37,082 um2 (macros 17,731 um2)
-Die                             343.77 um by 343.77 um, utilization 47.0 %
-Routed nets                     243,540 of 243,540
-Router DRC violations           0 (14,356 after the first round)
+Layout cells                    251,422 and 78 register-file macros
+Cell area                       39,409 um2 (macros 17,731 um2)
+Die                             351.21 um by 351.21 um, utilization 46.9 %
+Routed nets                     260,061 of 260,061
+Router DRC violations           0 (14,801 after the first round)
 Ports with both delays          817 of 817 (11 clock or false-path inputs)
-WC setup / hold (ps)            +231.2 / +26.8, total negative slack 0
-BC setup / hold (ps)            +556.2 / +10.6, total negative slack 0
-Wall time                       8.5 min
+WC setup / hold (ps)            +208.1 / +31.2, total negative slack 0
+BC setup / hold (ps)            +517.9 / +8.1, total negative slack 0
+Wall time                       9.2 min
 =============================== ===============================================
 
 The reduced build meets every layout figure of sign-off on the platform's
-own register-file views. An earlier layout of the same settings, on the RTL
-before the time-path fixes and the last timing changes, gave +165.9 / +26.2
-ps at WC and +521.6 / +7.2 ps at BC with 242,269 nets. The layout that read a
-modified copy of the ``fakeregfile_128x64`` abstract is withdrawn. The
-default build has about 1.8 times its cells and 214 macros, and was not laid
-out, because the requirements let a block past 40,000 cells be laid out at
-reduced size and unit by unit.
+own register-file views. The -1 ps of its synthesis under ideal clocks is
+on the calibrated-code compare of the reference capture, which the layout
+meets by 208 ps at WC. The layout before the frame check, with the same
+settings, gave +231.2 / +26.8 ps at WC and +556.2 / +10.6 ps at BC with
+243,540 nets. The default build has about 1.8 times its cells and 214
+macros, and was not laid out, because the requirements let a block past
+40,000 cells be laid out at reduced size and unit by unit.
 
-2.6 Synthesis of This Revision
-------------------------------
+2.6 Synthesis of the Time-Path Fixes
+------------------------------------
 
 The deskew offset minimum of the stamp calculator, the marker table writes
 of the register block and the PPS expectation add of reference capture were
@@ -200,7 +201,7 @@ against the plain constraints, because a change of the text moves the slack
 under ideal clocks by up to about 100 ps (tool flow document, section 3.1).
 The following table gives ``make synth`` before the changes, with the RTL
 changes alone (``SYNTH_MARGIN=0``), and on this revision with the margin,
-which also holds the time-of-day and servo changes of sections 7 and 8 of
+which also held the time-of-day and servo changes of sections 7 and 8 of
 the interface specification and the RAMs tiled from the 64x64 and 32x46
 register files. Setup is at the slow corner under ideal clocks, and hold at
 the fast corner.
@@ -229,6 +230,35 @@ lane FIFO storage paths, now bounded like the Gray pointers.
 Two runs of ``make synth`` on the same revision gave the same netlist and
 the same figures, so the figures of one run stand for the revision.
 
+2.7 Synthesis with the Frame Check
+----------------------------------
+
+The frame check adds the CRC-32 pipeline, one 7-cycle record delay and a
+32-entry stamp FIFO to each port. The following table gives ``make synth``
+of the last three netlists on the way to this revision, with the 100 ps
+synthesis margin. A run before the stamp FIFO grew to 32 entries gave
+387,772 cells and +31 ps. Setup is at the slow corner under ideal clocks, and hold at the
+fast corner.
+
+=============================== ============ ============ ==============
+Figure                          Run 1        Run 2        This revision
+=============================== ============ ============ ==============
+Cells                           402,955      403,848      404,241
+Area (um2)                      114,308      114,465      114,572
+Setup, ideal clocks (ps)        -31          -8           +9
+Setup, layout estimate (ps)     +101         +90          +90
+Hold, fast corner (ps)          +11          +11          +11
+Crossings, setup and hold (ps)  +1432, +31   +1414, +31   +1432, +31
+=============================== ============ ============ ==============
+
+Neither failing path runs through the frame units. Run 1 missed on
+the carry chain of an 11 by 6 partial product of the stamp mapping multiply,
+which was then split into 11 by 3 products (design document, section 4.6.2).
+Run 2 missed on the 24-bit segment of the mapped-time adder of the
+offset stage behind its operand select, which now adds in two 16-bit
+segments, as does the offset error adder beside it. The register-file macro
+count (214) is unchanged.
+
 3. Units
 ========
 
@@ -238,30 +268,33 @@ the same figures, so the figures of one run stand for the revision.
 Each unit of ``make synth-units``, and the marker round timer of the port,
 is also laid out alone from the same settings and constraints, because the
 equivalence check of the whole netlist does not finish (section 4). All
-twelve were synthesized and laid out again on this revision, one after the
-other on two cores each, as ``make pnr-layout`` lays out each unit. Their
-ports carry the port delays of the constraints, which do not hold inside the
-whole design, so their timing is given for reference and is not the
-sign-off figure. The following table lists them, as ``make pnr-report``
-measured them. Cells exclude tap and fill cells, a second figure counts the
-macros, and the slacks are the worst of each corner on the extracted layout.
+thirteen, the frame check unit included, were synthesized and laid out
+again on the revision with the frame check, one after the other on five
+cores by the layout step of ``make pnr``. Their ports carry the port delays
+of the constraints, which do not hold inside the whole design, so their
+timing is given for reference and is not the sign-off figure. The frame
+check unit is laid out with its default tag of one bit. The following table
+lists them, as the layout report of ``make pnr`` measured them. Cells
+exclude tap and fill cells, a second figure counts the macros, and the
+slacks are the worst of each corner on the extracted layout.
 
 ====================== =========== ====== ============= ===== ============= ============= =====
 Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC setup/hold Wall
                                    (%)                        (ps)          (ps)          (min)
 ====================== =========== ====== ============= ===== ============= ============= =====
 ``mtsu_lane_rx``       9,202       47.5   9196/9196     0     +550/+57      +722/+25      1.4
-``mtsu_marker_lock``   3,436       52.8   4025/4025     0     +356/+45      +617/+17      1.1
-``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      0.9
-``mtsu_deskew``        41,322 + 48 47.2   43996/43996   0     +427/+57      +637/+12      3.7
-``mtsu_pcs_decode``    7,167       49.6   7509/7509     0     +384/+58      +649/+24      1.3
-``mtsu_lane_tracker``  7,832       47.2   8809/8809     0     +344/+57      +639/+26      1.2
-``mtsu_stamp``         23,887      48.4   25613/25613   0     +324/+40      +670/+16      2.0
-``mtsu_tod``           16,577      47.7   17119/17119   0     +319/+50      +684/+22      1.6
-``mtsu_frame_out``     36,263 + 56 46.7   39195/39195   0     +427/+70      +631/+12      3.4
-``mtsu_regs``          27,512      51.4   30600/30600   0     +144/+71      +495/+33      2.4
-``mtsu_ref_capture``   14,447 + 6  47.4   15512/15512   0     +275/+58      +633/+18      1.6
-``mtsu_servo``         11,180      49.0   12160/12160   0     +236/+55      +635/+24      1.5
+``mtsu_marker_lock``   3,436       52.8   4025/4025     0     +357/+45      +617/+17      1.1
+``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      1.1
+``mtsu_deskew``        41,322 + 48 47.2   43996/43996   0     +427/+57      +637/+12      2.7
+``mtsu_pcs_decode``    7,167       49.6   7509/7509     0     +384/+58      +649/+25      1.3
+``mtsu_lane_tracker``  7,832       47.2   8809/8809     0     +344/+57      +639/+26      1.3
+``mtsu_stamp``         24,501      48.2   26336/26336   0     +325/+39      +672/+15      1.9
+``mtsu_tod``           16,577      47.7   17119/17119   0     +319/+50      +684/+22      1.7
+``mtsu_frame_out``     52,597 + 56 46.8   55348/55348   0     +362/+55      +602/+6       3.3
+``mtsu_frame_fcs``     6,750       47.4   6988/6988     0     +440/+63      +745/+30      1.3
+``mtsu_regs``          27,766      51.4   30959/30959   0     +176/+63      +514/+28      2.2
+``mtsu_ref_capture``   14,447 + 6  47.4   15512/15512   0     +275/+59      +633/+18      1.5
+``mtsu_servo``         11,180      49.0   12160/12160   0     +236/+55      +635/+24      1.9
 ====================== =========== ====== ============= ===== ============= ============= =====
 
 Every unit routed with no DRC violation and met setup and hold at both
@@ -334,24 +367,25 @@ Netlist                    Cells        Wall (s)   Result
 ========================== ============ ========== ============================
 ``mtsu_build``, synthesis  363,357      1,500      undecided (budget), earlier
                                                    revision
-``mtsu_build``, reduced    235,726      160        equivalent
-``mtsu_lane_rx``           9,202        5          equivalent
+``mtsu_build``, reduced    251,422      197        equivalent
+``mtsu_lane_rx``           9,202        4          equivalent
 ``mtsu_marker_lock``       3,436        2          equivalent
-``mtsu_marker_round``      57           1          equivalent
-``mtsu_deskew``            41,322       23         equivalent
+``mtsu_marker_round``      57           2          equivalent
+``mtsu_deskew``            41,322       26         equivalent
 ``mtsu_pcs_decode``        7,167        4          equivalent
 ``mtsu_lane_tracker``      7,832        5          equivalent
-``mtsu_stamp``             23,887       21         equivalent
-``mtsu_tod``               16,577       10         equivalent
-``mtsu_frame_out``         36,263       26         equivalent
-``mtsu_regs``              27,512       17         equivalent
-``mtsu_ref_capture``       14,447       9          equivalent
-``mtsu_servo``             11,180       8          equivalent
+``mtsu_stamp``             24,501       23         equivalent
+``mtsu_tod``               16,577       12         equivalent
+``mtsu_frame_out``         52,597       44         equivalent
+``mtsu_frame_fcs``         6,750        7          equivalent
+``mtsu_regs``              27,766       20         equivalent
+``mtsu_ref_capture``       14,447       14         equivalent
+``mtsu_servo``             11,180       11         equivalent
 ========================== ============ ========== ============================
 
-The reduced build (section 2.5) was checked by ``make pnr-reduced``, against
-its source with the same top parameters. Every routed netlist of this
-revision is proven equal to its RTL.
+The reduced build (section 2.5) was checked by the equivalence step of
+``make pnr``, against its source with the same top parameters. Every routed
+netlist of the revision with the frame check is proven equal to its RTL.
 
 5. Not Run and Misses
 =====================
@@ -365,8 +399,8 @@ Check                              Status
 Layout of the default build        Not run on this revision. The requirements
                                    let a block past 40,000 cells be laid out
                                    at reduced size and unit by unit, and the
-                                   reduced build and the twelve units stand
-                                   in for it. Its one earlier layout, on RAMs
+                                   reduced build and the thirteen units
+                                   stand in for it. Its one earlier layout, on RAMs
                                    of ``fakeregfile_128x64``, stopped in
                                    detailed routing with 7,764 violations
                                    (section 2.2).
@@ -383,7 +417,7 @@ Equivalence of the top level       Proven for the reduced build only.
                                    build holds them (section 4).
 Synthesis margin                   ``make synth`` meets with ideal clocks
                                    (+9 ps) because synthesis aims at each
-                                   clock less 100 ps (section 2.6).
+                                   clock less 100 ps (sections 2.6 and 2.7).
 GDS merge and KLayout DRC          The merge was run by the flow for each
                                    layout. The KLayout rule deck was not run.
 ================================== ============================================

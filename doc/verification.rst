@@ -26,6 +26,8 @@ Register master          ``mtsu_tb_axil.sv``        AXI4-Lite reads and writes
 Scoreboard               ``mtsu_tb_pkg.sv``         Frames, TKEEP, TLAST, TUSER, stamps, order
 Tests                    ``mtsu_tb_tests.svh``      Test bodies, selected by ``+TEST``
 Cover points             ``mtsu_tb_cover.sv``       Covergroups of the test plan (section 5)
+Frame check probe        ``mtsu_tb_fcs_probe.sv``   Counts at the ports of every ``mtsu_frame_fcs``,
+                                                    bound by module name
 Design hooks             ``tb_hooks.svh``           Paths of the RAM wrappers for parity injection
 ======================== ========================== ===============================================
 
@@ -79,10 +81,11 @@ which ARVALID and ARREADY are both high.
 1.3 Parameters and plusargs
 ---------------------------
 
-``tb_top`` takes the parameters ``NPORTS`` and ``DESKEW``, which set the port
-count and deskew depth of ``mtsu_pkg::cfg_t``. The frame buffer and the
-descriptor queue keep their defaults. The following table lists the
-plusargs.
+``tb_top`` takes the parameters ``NPORTS``, ``DESKEW`` and ``DESC_DEPTH``,
+which set the port count, deskew depth and descriptor queue depth of
+``mtsu_pkg::cfg_t``. The frame buffer keeps its default of 512 words, and the
+descriptor queue its default of 256 frames unless a test row gives another
+depth. The following table lists the plusargs.
 
 ============== ========= =========================================================
 Plusarg        Default   Meaning
@@ -103,6 +106,7 @@ WANDER         50        Lane clock wander in ppm peak to peak, stamp accuracy t
                          only
 WANDER_US      100       Period of the wander in us
 SMALL          0         Minimum-size frames in the buffer-full test
+MAXLEN         128       MAX_LEN in bytes in the frame check truncation test
 WATCHDOG       600000    Core cycles after which a test fails as hung
 ============== ========= =========================================================
 
@@ -116,8 +120,9 @@ The model builds the aggregate 64b/66b stream of each port from frames of
 random and directed sizes and gaps. A frame is a start block (0x78 with six
 preamble bytes and the SFD), data blocks, and a terminate block of the type
 that fits the last 0 to 7 bytes. Gaps are idle blocks (0x1E). A gap of zero
-places a start block directly after a terminate block. Random frames carry
-a correct FCS.
+places a start block directly after a terminate block. Every frame ends
+with a correct FCS from the model's own bit-serial CRC-32
+(``mtsu_model_fcs.c``), and frame lengths count the four FCS bytes.
 
 Payloads are scrambled with x^58 + x^39 + 1 in wire order. Blocks are
 distributed round-robin over 20 PCS lanes, so round r holds aggregate blocks
@@ -150,6 +155,8 @@ Error inside a frame       Error block after the first 16 bytes
 Marker bit error           One bit of one lane's next marker inverted on the
                            wire, after BIP
 Bit errors                 Random bits inverted on one physical lane
+Data bit errors            Random payload bits inverted on one physical lane,
+                           never a sync header or a marker round
 Lane loss                  ``lane_valid`` low and random words for a number of
                            blocks
 Lane loss after a start    Lane loss from the round after a start block on
@@ -162,13 +169,23 @@ Frames near a fault are marked loose. A loose frame may be lost, cut with
 valid-stamp bound. The window runs from the deskew span before the fault to
 three marker intervals after it.
 
-A lane slip between two markers is invisible to the PCS, so the frames it
-corrupts may leave without ``err``. A test that slips a lane gives the
-scoreboard a delivery window for frames whose bytes match no frame sent. The
-window opens at the slip and closes one deskew depth plus 3 us after the
-slipped lane's first marker position that follows it, that is its own
-marker position at the skew before the slip. Outside such a window a frame
-that matches nothing sent is an error, with or without ``err``.
+The model maps every inverted bit back to its PCS lane, round and block bit.
+A payload bit of aggregate block B reaches blocks B and B + 1 after the
+descrambler, which adds the bits 39 and 58 places later. A frame whose
+start-to-end block span meets such a pair is marked hit. Its bytes are not
+predicted, and it may be lost, like a loose frame.
+
+For every frame that is neither loose nor hit, the model predicts the
+delivered bytes, ``err``, ``trunc`` and ``fcs``. The frame fails its check
+when it is truncated, shorter than 5 bytes, or when the CRC of its delivered
+bytes leaves no residue, and it then has ``err`` as well. A frame cut after
+16 bytes by an error block is checked over those 16 bytes.
+
+A loose or hit frame must either equal its wire frame, with a stamp that
+meets the bound of its status, or carry ``err`` and ``fcs`` with status 0.
+A lane slip between two markers changes bytes without a decode error, and
+the FCS check must catch every frame it alters, so slip tests have no
+delivery window of their own.
 
 2.3 Wire time and stamp
 -----------------------
@@ -195,6 +212,17 @@ of the reference period. An edge is the last one before that instant when
 the interval is above zero and at most one applied rate. The rising edge uses
 an offset of zero and its code is that interval divided by the delay step.
 The falling edge uses the PPS width as the offset.
+
+The exact tests of the PPS output use a cycle model instead, kept in
+``mtsu_model_ref.c``, which applies the rules of the interface specification,
+sections 7.2 and 7.4, edge by edge in units of 2^-40 ns. The time base
+advances on edge n + 1 by the applied rate R(n), which is RATE clamped to
+NOMINAL plus or minus RATE_LIMIT as they stand after edge n - 32, so a write
+of RATE_HI, NOMINAL_HI or RATE_LIMIT that takes effect at edge w changes the
+rate from R(w + 32) on (interface specification, section 7.1). A test that
+checks the PPS output at other rates than the one whose edge it measures can
+move a rate change to the edge that the time base of a later snapshot gives. The edge
+is then reported and checked only by ``rate_write_edge``.
 
 2.4 Servo reference
 -------------------
@@ -224,7 +252,11 @@ sync headers, identifies lanes from the marker table, checks marker spacing
 and BIP, aligns the lanes at their markers, descrambles, decodes the frames,
 and compares bytes, cancel and error flags, start lane and wire time with
 the model's records. The wire time is computed from the bit positions that
-the receiver found. It also checks the time-of-day arithmetic across a
+the receiver found, and the FCS result of every frame is compared with the
+model's prediction. A third argument injects that many data bit errors. The
+frames are then paired by start block, every frame that is not hit must
+arrive whole with its predicted flags, and a hit frame that arrives altered
+must fail its FCS check. It also checks the time-of-day arithmetic across a
 rollover and a step, and the PPS code.
 
 3. Checks
@@ -238,28 +270,47 @@ Check                      Rule
 Frame bytes                Every delivered byte equals the model's, in frame order
 TKEEP and TLAST            All ones except the last beat, which keeps length mod 32 bytes.
                            TLAST on the last beat only
-TUSER                      Stamp fields zero after the first beat, err and trunc zero
-                           before the last, reserved bits zero
+TUSER                      Stamp fields zero after the first beat, err, trunc and fcs
+                           zero before the last, reserved bits (127:115) zero
+FCS                        ``fcs`` on the last beat equals the model's check of the
+                           delivered bytes (CRC-32 residue, at least 5 bytes, not
+                           truncated). A frame with ``fcs`` has ``err`` and stamp
+                           status 0. A frame whose bytes differ from those sent has
+                           ``err``, ``fcs`` and status 0. In parity_frame a frame may
+                           carry ``err`` without ``fcs``, since its bytes change after
+                           the check. Such a frame keeps the length of a frame sent,
+                           which may follow frames lost in a fault window, and differs
+                           from it in at most one bit per beat
 Hold                       TVALID and every payload field stable while TREADY is low
 One stamp per frame        Each frame matches the next model frame, and its stamp is its
                            own (within 5 ns after settling, frames are 6.4 ns apart at
                            least)
-Valid stamp bound          A stamp marked valid is within 800 ps of the model's stamp
+Valid stamp bound          A stamp marked valid or degraded is within 800 ps of the
+                           model's stamp
 Order                      Stamps within one epoch never decrease
 Time of day                Snapshots every 4 us within 10 ps of the model. Within an
                            epoch the time of day moves at the rate within 100 ppm and
                            keeps its offset to the time base
-Nothing lost               At the end every model frame is delivered, cancelled, or loose
+Nothing lost               At the end every model frame is delivered, cancelled, loose or
+                           hit
 Counters                   FRAME_CNT equals delivered frames, DROP_CNT the dropped ones,
-                           TRUNC_CNT the truncated ones, RESYNC_CNT is zero
+                           TRUNC_CNT the truncated ones, RESYNC_CNT is zero.
+                           FCS_ERR_CNT equals the frames that fail the model's check,
+                           FRAME_ERR_CNT the frames delivered with ``err``, and
+                           IRQ_STATUS.FCS is set exactly when a frame failed. In
+                           parity_frame FCS_ERR_CNT equals the frames with ``fcs`` and
+                           FRAME_ERR_CNT lies between those and the frames with ``err``,
+                           because the specification leaves open whether a parity error
+                           found at the read counts
 Gray jumps                 GRAY_JUMP_l is zero on every lane without an injected fault
 Reset                      TVALID, AWREADY, WREADY and ARREADY low while ``rst_n`` is low
                            and until the second rising edge after its release
 Time base start            At the first snapshot after a core reset the time base started
                            0 to 32 core cycles after the release, and the time of day
                            equals the time base
-Unmatched frames           A frame that matches no frame sent is delivered only inside a
-                           test's slip window, or with err where no window is set
+Unmatched frames           A frame that matches no frame sent must carry ``err``, ``fcs``
+                           and status 0, and may appear only where a loose or hit frame
+                           is pending or parity errors are injected
 Watchdog                   A test still running after the cycle limit fails
 Time-of-day monitor        On every core cycle after the time base starts, the time base
                            and, within an epoch, the time of day advance by the nominal
@@ -279,7 +330,9 @@ Servo updates              Every update of the servo in every test, against the 
 ========
 
 The tests are listed in ``dv/tests/list.txt`` as
-``name ports deskew_depth seed plusargs``. Each prints its figures, ends with
+``name ports deskew_depth seed plusargs``. A word of the form ``NAME=value``
+among the plusargs, without the plus, sets a further ``tb_top`` parameter
+(``DESC_DEPTH=64``), and each set of parameters is built once. Each prints its figures, ends with
 ``TEST PASSED``, or stops with ``$fatal``. The following table lists them.
 
 ======================= ================================================================ ==================================
@@ -304,10 +357,16 @@ deskew_limit            Skew of exactly the deskew depth (no port fault), then a
                         aligned and then aligned, and from the first valid stamp on no
                         frame may be lost or stamped invalid and no port fault may
                         follow for four marker intervals
-block_slip              PCS lane 5 slips by 5 whole blocks while aligned, within the     Unmatched frames only up to the
-                        deskew depth, so block lock holds. A port fault must be counted  slipped lane's marker position,
-                        at the lane's next marker position, and after realignment every  then a fault and recovery
-                        frame must be whole with a stamp that is not invalid
+block_slip              PCS lane 5 slips by 5 whole blocks while aligned, within the     Every altered frame with err, fcs
+                        deskew depth, so block lock holds. A port fault must be counted  and status 0, then a fault and
+                        at the lane's next marker position, and after realignment every  recovery
+                        frame must be whole with a stamp that is not invalid. No slip
+                        window: every frame equals its wire frame with its own stamp or
+                        fails its FCS check
+fcs_bit_errors          Two ports at line rate with TREADY low one cycle in four,        Every altered frame with err and
+                        64-byte frames and then frames of 128 to 1,518 bytes, 32 data    fcs, every other frame clean,
+                        bit errors on each port spread over its four lanes               FCS_ERR_CNT and FRAME_ERR_CNT
+                                                                                         equal to the model's counts
 frames_65               65-byte frames at line rate, TREADY low one cycle in four        Drops counted, each delivered
                                                                                          frame keeps its stamp
 start_then_error        Start then error block, start then empty terminate, error        CANCEL_CNT, pairing
@@ -318,6 +377,31 @@ buffer_full             TREADY held low for 20 us with long frames, or with 64-b
 max_len                 MAX_LEN of 200 bytes, frames up to 400 bytes                     trunc and err, TRUNC_CNT
 parity_deskew           Parity errors in a deskew bank                                   PERR_CNT, err on touched frames
 parity_frame            Parity errors in the frame buffer while TREADY is low            PERR_CNT, err on touched frames
+fcs_behind_good         Back-to-back 64-byte frames, TREADY low one cycle in four, with  One stamp per frame in order,
+                        a frame cancelled (start then error block, or start then empty   RESYNC_CNT 0, DROP_CNT equals
+                        terminate) directly behind a good one at line rate, during six   frames sent less delivered,
+                        stalls that fill the frame buffer, and while TREADY alternates   CANCEL_CNT equals cancels sent
+                        for 8 to 48 cycles between held low and one low cycle in four,
+                        so single drops fall between kept frames. After settling, no
+                        delivered stamp may be invalid
+fcs_desc_full           Descriptor queue of 64 frames. TREADY held low until DROP_CNT    Every delivered frame equal to
+                        moves, then released, eight times, with 64-byte frames and with  its wire frame with its model
+                        frames of 64 to 240 bytes (the queue fills before the buffer),   stamp, DROP_CNT equals frames
+                        then TREADY alternating at a full queue. BUILD1 must read 64     sent less delivered
+fcs_positions           Back-to-back 64-byte frames on both ports, TREADY low one cycle  Starts at all four positions,
+                        in four, with one idle block every 1.5 us. A round reaches the   no drop, no frame with err or
+                        decoder as five four-block words in lane order, so a start on    fcs
+                        PCS lane k is at block position k mod 4 of its word. Every
+                        position must carry good frames on every port
+fcs_trunc               MAX_LEN of 128 bytes on two ports and of 64 bytes on one, with   trunc, err and fcs with status
+                        random frames up to three times that and directed lengths        0 on every truncated frame,
+                        around the limit and its multiples of 32, after settling. A      stamp fields within 5 ns of the
+                        truncated frame's stamp fields must stay within 5 ns of its      wire time, no other frame with
+                        wire time                                                        fcs
+fcs_fault               The fault_after_start stimulus. At least one frame cut by a      err, and fcs as the delivered
+                        fault must be delivered                                          bytes give
+fcs_parity_frame        The parity_frame stimulus. No frame may carry fcs, because the   err without fcs, FCS_ERR_CNT 0
+                        bytes were good when they were stored
 lane_assign             Random lane assignments with physical lane delays of 0 to        Accuracy over 3,000 stamps
                         16 ns, two seeds, lane clock noise as in stamp_accuracy
 lane_reset_earliest     Lane reset of the physical lane holding the earliest PCS lane    No valid stamp beyond 800 ps
@@ -368,6 +452,20 @@ pps_width_change        10 us period. PPS_WIDTH written 16 to 12 edges before a 
                         1 edge before, on it and 3 edges after it, and DELAY_STEP        the new width and code, as the
                         written 15 to 12 edges before a rise                             cycle model gives from the value
                                                                                          after the edge 14 before the rise
+pps_rate_limit          20 us period, 200 ns width. RATE beyond the clamp at the         Every rise, code and fall equal
+                        largest RATE_LIMIT (0xFFFFFFFF, about 2,246 ppm) and at the      to the cycle model at each rate,
+                        reset limit (100 ppm), both signs, then a rate inside the        steps landed 59 edges after their
+                        largest limit and the limit lowered under it. At each rate,      request, APPLIED equal to the
+                        steps that put a tick on the landing edge, 1 and 50 edges        clamp, snapshots equal to the
+                        after it (forward) and on it and 150 edges after it (back), a    model bit for bit. The edge at
+                        step back by 100 ns landing 20 edges into a pulse, a step of     which each rate change reached
+                        400 ns landing 3 edges before a rise, and 2.5 periods of the     the time of day is taken from a
+                        rate alone                                                       snapshot and printed
+rate_write_edge         RATE_HI, NOMINAL_HI and RATE_LIMIT writes that each change the   The time of day takes each new
+                        applied rate, placed on chosen edges, each followed by a         rate 32 edges after the edge at
+                        snapshot                                                         which its write takes effect,
+                                                                                         snapshot equal to the model bit
+                                                                                         for bit
 ======================= ================================================================ ==================================
 
 4.1 Reference capture tests
@@ -489,15 +587,25 @@ servo_step_sweep       SERVO_STEP_COUNT 1, zero gains, samples 3,000 ns off. A  
                        software step requested from 64 edges before a PPS pulse to one  offset per software step, time
                        edge short of the servo's step latency after the sample's        of day equal to the model bit for
                        handshake, densely around the landing and the handshake          bit, no servo step,
-                       (+SRC=pps), and from 58 edges before a mailbox handshake to the  SERVO_STALE_CNT equal to the
-                       latency, leaving out requests within 4 edges of the MBX_SEQ      model's count
-                       write (+SRC=mailbox)
+                       (+SRC=pps), and on every edge from 58 edges before a mailbox     SERVO_STALE_CNT equal to the
+                       handshake to the latency (+SRC=mailbox). The ISSUE and MBX_SEQ   model's count. With the mailbox,
+                       writes within 3 edges of each other go out as a pair, because    SERVO_STALE_CNT moves by one for
+                       the register port takes one write per cycle, so the two never    each sample whose handshake
+                       take effect on one edge                                          follows the request edge or a
+                                                                                        later one, and by none otherwise
 servo_stale            Locked PPS loop (100 us), the reference moves by 20 us of either No servo step, every update
                        sign and a software step of the same amount follows, requested   within the bound of section 8.8,
                        20 edges before the next handshake or one edge after the         SERVO_STALE_CNT equal to the
                        handshake of the N-th sample of the new phase. Then the mailbox  model's count
                        with a commit measured before the landing and committed after
                        the request. SERVO_STEP_COUNT of 1 (+N=1) and 2 (+N=2)
+servo_stale_holdover   Mailbox, SERVO_HOLDOVER of 40 us, four samples one interval      HOLD_ENTER (seen on ``irq``) 0 to
+                       apart. A software step, and a commit on the last edge before     64 edges after the timeout from
+                       its landing, which is stale. No further samples. In holdover a   the stale sample and none from the
+                       second step with a commit on the edge after its request, then a  last sample in time, STATE 3 until
+                       commit after the landing                                         the sample after the landing,
+                                                                                        which alone raises HOLD_LEAVE,
+                                                                                        HOLD_CNT 1, SERVO_STALE_CNT 2
 ====================== ================================================================ ==================================
 
 4.3 Directed unit cases
@@ -510,13 +618,12 @@ sequences unchanged. A case stops on the cycle watchdog of its testbench if
 its own end is never reached. A failing case still ends with ``$finish``, and
 the time-of-day rows raise Verilator's error limit, so every failed check is
 printed and the coverage data of the run is written. Expected values come from the interface
-specification and the register map, computed in the testbench. The cases
-below fail on the present design, so they are listed in
-``dv/tests/known_failures.txt`` with their reasons and do not fail CI. The
-following table lists them.
+specification and the register map, computed in the testbench. Each case
+below failed on an earlier design and passes now in both simulators. The
+following table lists them with the fault each one found.
 
 ====================== ================================================================ ==================================
-Test                   Stimulus and expected result                                     Known failure
+Test                   Stimulus and expected result                                     Fault found
 ====================== ================================================================ ==================================
 tod_second_step        10,000 ns period, 1,000 ns width. A +3,000 ns step sampled on    The first step lands 101 edges
                        the fourth edge after the reset release, and a +1,000 ns step    after its request, the second 72,
@@ -539,6 +646,40 @@ servo_step_at_sample   PPS source, SERVO_STEP_COUNT 1, SERVO_STEP_THRESH 1,000 n
                        software step. The update completes and its step is cancelled,
                        so no servo step may be requested within 300 cycles
 ====================== ================================================================ ==================================
+
+4.4 Frame check unit test
+-------------------------
+
+``tb_frame_fcs`` drives ``mtsu_frame_fcs`` with a tag of a 16-bit frame
+number and a flag. Its monitor folds every byte that the unit is given into
+the CRC-32 of the reference model, so the expected pass or fail of each frame
+comes from the model and the short-frame rule. Each result must carry the tag
+of its own end, in order, exactly ``FCS_LATENCY`` cycles after that end, and
+no result may follow an end that a reset cut off. Bytes above ``end_bytes``
+and every input that is not valid carry random values. The model's CRC is
+checked against the published value for the string "123456789" first. The
+following table lists the test.
+
+====================== ================================================================ ==================================
+Test                   Stimulus and checks                                              Figure or target
+====================== ================================================================ ==================================
+frame_fcs              Every length from 1 to 256 bytes with a correct FCS and with a   Every result against the model,
+                       one-bit error, 40 frames up to 16,383 bytes with a correct or    cover of pass, fail, end alone,
+                       random FCS, 400 single-bit and burst errors (2 to 32 bits, a     short frame, results in
+                       third inside the FCS), 300 one-beat frames back to back, ends    consecutive cycles, ends cleared
+                       alone with no gap at multiples of 32 bytes, idle cycles between  by reset and all 33 values of
+                       beats, and resets with 0 to 8 beats of an open frame after the   ``end_bytes``
+                       last end, asserted on a falling edge or a quarter cycle after a
+                       rising one, with random beats and ends during the reset. A
+                       4-byte frame holding the FCS of an empty body follows some
+                       releases, and the first beat after a release comes in the first
+                       cycle or up to two cycles later
+====================== ================================================================ ==================================
+
+4.5 Known failures
+------------------
+
+``dv/tests/known_failures.txt`` lists no top-level test at present.
 
 5. Cover points
 ===============
@@ -589,6 +730,10 @@ Stamp in a new epoch         ``cg_stamp_time.cp_event.new_epoch``   time_step, l
 Stamp across a rollover      ``cg_stamp_time.cp_event.rollover``    seconds_rollover
 Degraded or invalid stamp    ``cg_stamp.cp_status``                 Invalid in every test before settling and in the
                                                                     fault tests, degraded in stamp_degraded
+FCS check results            ``cg_fcs.cp_event``                    Pass and fail at ``done_valid``, an end with
+                                                                    ``beat_valid`` low (every test, fcs_bit_errors,
+                                                                    max_len), and ``fcs`` with ``trunc`` on the
+                                                                    stream (max_len)
 Port fault and realignment   ``cg_port.cp_event.realigned``         deskew_limit, lane tests, block_slip
 Gray jump counted            ``cg_port.cp_event.gray_jump``         lane_reset_earliest, reset_lane, lane_clock_stop
 Reference capture events     ``cg_reference.cp_event``              PPS, calibration and mailbox tests (every counter
@@ -609,7 +754,8 @@ Both the simulator and Verilator run the testbench. The file list is
 ``dv/model/mtsu_model.c``, with ``tb_top`` as the top, ``-GNPORTS`` and
 ``-GDESKEW`` from the list and ``+TEST`` and ``+SEED`` as plusargs. The
 model self-check is built with a C compiler from ``mtsu_model.c`` and
-``mtsu_model_check.c`` and takes a seed and a ppm offset.
+``mtsu_model_check.c`` (with ``mtsu_model_fcs.c``) and takes a seed, a ppm
+offset and an optional count of data bit errors.
 
 Verilator starts every test, unit and top level, from a random state
 (``--x-initial unique`` with ``+verilator+rand+reset+2``), and the four-state
@@ -697,8 +843,8 @@ inlined at every call, and the largest test coroutine held about 220,000
 lines of C++, which took most of the CPU time of a top-level build.
 
 The following table gives the CPU time (user and system) of each stage, as
-one ``.ci/run`` of this revision measured it on six cores of an otherwise
-idle machine. The runner prints the figures of the test stage, and the
+one ``.ci/run`` of the revision before the frame check measured it on six
+cores of an otherwise idle machine. The runner prints the figures of the test stage, and the
 stages' own times come from their logs.
 
 =================================== ============ ========================================
@@ -724,20 +870,22 @@ about 18 minutes, so on two cores the run is bound by its total CPU time,
 about 67 minutes, and not by that chain.
 
 The following table gives the wall time of ``.ci/run`` from a clean clone
-with an empty HOME. Both runs were made on 2026-12-21 on one eight-core
-machine, the two-core run on cores 0 and 1 beside the six-core runs on the
-other cores.
+with an empty HOME on the revision with the frame check. Both runs were
+made on 2026-12-21 on one eight-core machine, the two-core run on cores 0
+and 1 while the layout and gate-level runs of ``make pnr`` and ``make gls``
+used the other cores.
 
 ============ ==================== ============== =========================================
 Cores        Revision             Wall time      Outcome
 ============ ==================== ============== =========================================
-6            this revision        25 min 42 s    passed
-2            one commit earlier   68 min 12 s    every stage passed but the coverage
-                                                 report, which failed on the whole-file
-                                                 exclusion of the package, fixed in the
-                                                 next commit; the report passes over the
+8            5aa94e5, one commit  21 min 12 s    every stage passed but the coverage
+             before the exclusion                report, which failed on exclusion lines
+             fix                                 that the RTL changes had moved, fixed in
+                                                 8d1fd8c; the report passes over the
                                                  data of that run
+2            8d1fd8c              80 min 11 s    passed, 218 of 218 test runs, the test
+                                                 stage 4,461 s
 ============ ==================== ============== =========================================
 
-The two-core run took 7,825 s of user and 208 s of system time, and its
-test stage 3,826 s of wall time.
+The test stage of the eight-core run took 1,903 s of CPU time for builds,
+3,028 s for Verilator runs and 1,912 s for simulator runs.

@@ -30,6 +30,7 @@ offsets that a host PTP stack writes into a mailbox.
 | Stamp in the lane's clock domain, mapped to core time by a per-lane tracker, corrected for deskew against the earliest marker of each round | built |
 | Time of day with rate word, rate clamp, atomic steps with epochs, coherent snapshot, 1PPS output with delay-line code that keeps every tick across a step | built |
 | Frame output with whole-frame drops, truncation, parity poisoning and stamp pairing by start number, outputs from flops | built |
+| CRC-32 frame check of every stored frame at one beat per cycle: a failing frame leaves whole with `err`, `fcs` and an invalid stamp, and is counted | built |
 | Reference capture: PPS sampled on both clock edges with the TDC code choosing the sample, code-density calibration, validation anchored in the time base, host mailbox with sequence checks | built |
 | Servo: fixed-point PI loop, step after N samples over the threshold with the frequency term replaced, outlier rejection, holdover, updates on a grid of the update interval | built |
 | AXI4-Lite registers, counters and interrupts, C header in `sw/` | built |
@@ -64,51 +65,58 @@ and the layout targets run outside CI.
 
 ## Measured results
 
-The figures below were measured on this tree unless the row says otherwise.
-Each names the make target that produced it. Targets are those of the
-requirements. The full tables are in `doc/verification.rst`,
-`doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst`,
-`doc/gate_level.rst`, `doc/signoff.rst` and `tools/README.rst`.
+Every figure below was measured on the RTL and tests of revision `5aa94e5`,
+which later commits change only in documents and coverage exclusion lines.
+The test figures come from the eight-core `.ci/run` of `5aa94e5`, and the
+synthesis, layout, equivalence and gate-level figures from runs of the same
+RTL. Each row names the make target that produced it. Targets are those
+of the requirements. The full tables are in `doc/verification.rst`, `doc/coverage.rst`, `doc/formal.rst`,
+`doc/mutants.rst`, `doc/gate_level.rst`, `doc/signoff.rst` and
+`tools/README.rst`.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Stamp accuracy, 2 ports, lane clocks at +100 and -100 ppm with 3 ps rms edge jitter and 50 ppm of wander, skew up to 64 blocks, after 65,536 settling cycles | 99.9 % within 400 ps, none valid beyond 800 ps | 10,604 stamps, 100 % within 400 ps, worst valid 32 ps | `make test` (`stamp_accuracy`) |
-| Throughput, back-to-back 64-byte frames on every port, TREADY low one cycle in four | every frame once with one stamp | every frame delivered once with its stamp, no drop, at 2 and 3 ports | `make test` (`throughput`) |
+| Throughput, back-to-back 64-byte frames on every port, TREADY low one cycle in four | every frame once with one stamp | every frame delivered once with its stamp, no drop and no frame flagged, at 2 and 3 ports, and with starts at all four block positions of the decoder word | `make test` (`throughput`, `fcs_positions`) |
+| Frame check, data bit errors that keep the sync header, 2 ports at line rate, TREADY low one cycle in four | every corrupted frame flagged and counted, every clean frame passes | 31 and 30 frames altered, each with `err`, `fcs` and an invalid stamp, none clean flagged, FCS_ERR_CNT equal to the model | `make test` (`fcs_bit_errors`) |
 | Lane fault recovery, one physical lane lost for 1,000 blocks, also at +100 ppm | valid stamps within two marker intervals (26.2 us at 1,024 blocks) | 7.4 us, also at +100 ppm | `make test` (`lane_fault_recovery`) |
 | Servo convergence, 20 us offset and 50 ppm error, 1 us step threshold, +/-2 ns reference noise, PPS period and update interval 1 ms | one step, then under 5 ns within 20 updates, no second step | one step, error under 5 ns from the first update after it, worst 1.73 ns, frequency term -50.2 ppm (both simulators) | `make test` (`servo_convergence`) |
-| Servo update grid, PPS source at k = 1 to 4 reference periods, one pulse missing, mailbox | one update per interval on the grid (interface specification, section 8.5) | 12, 6, 4 and 3 updates in 12 periods at k = 1 to 4, each one interval apart, a missing pulse moves only its own update, mailbox at 20 and 100 us as the model gives; k up to 400,000 and the mailbox at 4 x 10^9 ns in the servo unit test | `make test` (`servo_grid`, `servo`) |
-| PPS output across steps, REF_PERIOD and PPS_WIDTH changes, and steps in the first cycles after the core reset | every tick reached gives one pulse with its code and width, steps land at w + 59, new periods and widths take effect as the interface specification, sections 7.2 and 7.4, states | every rise, fall and code equal to the cycle model: 51 steps of both signs (30 pulses, 0 mismatches), steps 1 to 20 cycles after the release (6 cases, 0 mismatches), 36 steps with period changes around them (20 pulses), width changes near rises (24 pulses) | `make test` (`pps_step`, `step_after_reset`, `pps_period_change`, `pps_width_change`) |
+| Servo update grid, PPS source at k = 1 to 4 reference periods, one pulse missing, mailbox | one update per interval on the grid (interface specification, section 8.5) | 12, 6, 4 and 3 updates in 12 periods at k = 1 to 4, each one interval apart, a missing pulse moves only its own update, mailbox at 20 and 100 us as the model gives | `make test` (`servo_grid`, `servo`) |
+| PPS output across steps, rate changes up to the rate limit, REF_PERIOD and PPS_WIDTH changes, and steps in the first cycles after the core reset | every tick reached gives one pulse with its code and width as the interface specification, sections 7.1 to 7.4, states | every rise, fall and code equal to the cycle model, 0 mismatches, in each of `pps_step`, `step_after_reset`, `pps_period_change`, `pps_width_change` and `pps_rate_limit` (42 steps at the largest and the reset rate limit of both signs); rate writes land 32 edges after the write | `make test` (those tests, `rate_write_edge`) |
 | PPS capture against the true pulse instant | within 50 ps (interface specification, section 8.8) | worst 3.3 ps with an ideal converter, 4.9 ps after calibrating a converter with unequal bins | `make test` (`pps_train`, `tdc_calibration`) |
-| Tests, unit and top level, in both simulators | all pass | 194 passed, 0 failed (22 unit and 75 top-level tests, each in both simulators); no known failures | `make test` |
-| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 99.0 % of lines (4,271 of 4,313) and 98.8 % of branches (4,902 of 4,961), all 16 cover points hit | `make coverage` |
-| Proofs | all proved | 6 of 6 proved: 5 unbounded (k-induction to depth 16 for the dual-clock FIFO), the frame output bounded at 17 cycles, its unbounded form not closed (k-induction fails its step); the same properties pass in the simulator | `make formal` |
-| Mutants, one-line RTL faults | every one killed or proved equivalent | 36 killed of 36 | `make mutants` |
-| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 6 cores (`taskset -c 2-7`, 2026-12-21, this revision): passed in 25 min 42 s; 2 cores (`taskset -c 0,1`, 2026-12-21, the same tests one commit earlier, run beside the 6-core runs): 68 min 12 s, with every stage passing except the coverage report, which failed on an exclusion range fixed in the next commit and passes over that run's data; 8 cores not measured | `.ci/run` |
-| Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 373,022 cells, 109,832 um2 with 214 register files; setup +9 ps with ideal clocks (no endpoint below zero), +103 ps by the layout estimate, hold +14 ps; crossings timed and met (+1,433 ps setup, +31 ps hold); synthesized against the clocks less 100 ps of margin, reported against the plain clocks | `make synth` |
-| Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass on the netlist of this revision with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
-| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 243,540 of 243,540 nets routed, 0 violations, WC setup +231 ps and hold +27 ps, BC setup +556 ps and hold +11 ps, 78 register-file macros | `make pnr-reduced` |
-| Layout of every unit alone, same settings | as above | 12 of 12 units routed with 0 violations and no negative slack at WC and BC; worst WC setup +144 ps (register block), worst hold +12 ps (deskew and frame output at BC) | `make pnr-layout`, `make pnr-report` |
-| Equivalence of the routed netlists | proved | reduced build (160 s) and all 12 units equivalent to their RTL | `make lec`, `make pnr-reduced` |
+| Tests, unit and top level, in both simulators | all pass | 218 passed, 0 failed (23 unit and 86 top-level tests, each in both simulators); no known failures | `make test` |
+| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 98.6 % of lines (4,423 of 4,488) and 98.4 % of branches (5,087 of 5,169), all 17 cover points hit | `make coverage` |
+| Proofs | all proved | 8 of 8 pass (2 min 48 s as the CI stage on 8 cores): 5 unbounded (k-induction to depth 16 for the dual-clock FIFO); the frame output bounded at 23 cycles with every input free, and at 24 cycles with decoder words in the first 8, whose cover run reaches a full-buffer drop of the followed frame and the delivery of the frame behind it, with the frame check in place; its unbounded form not closed; the same properties pass in the simulator | `make formal` |
+| Mutants, one-line RTL faults | every one killed or proved equivalent | 39 killed of 40, 1 proved equivalent and waived (a reset value that is never read) | `make mutants` |
+| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 8 cores (`taskset -c 0-7`, 2026-12-21, `5aa94e5`, one commit before the exclusion fix): 21 min 12 s, every stage passed but the coverage report, which failed on exclusion lines that the RTL changes had moved, fixed in `8d1fd8c` and passing over that run's data; 2 cores (`taskset -c 0,1`, 2026-12-21, `8d1fd8c`, beside the layout runs): passed in 80 min 11 s, 218 of 218 test runs, coverage 98.6 % of lines and 98.4 % of branches | `.ci/run` |
+| Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 404,241 cells, 114,572 um2 with 214 register files; setup +9 ps with ideal clocks (no endpoint below zero), +90 ps by the layout estimate, hold +11 ps; crossings timed and met (+1,432 ps setup, +31 ps hold); synthesized against the clocks less 100 ps of margin, reported against the plain clocks | `make synth` |
+| Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
+| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 260,061 of 260,061 nets routed, 0 violations, WC setup +208 ps and hold +31 ps, BC setup +518 ps and hold +8 ps, 78 register-file macros | `make pnr` |
+| Layout of every unit alone, the frame check unit included, same settings | as above | 13 of 13 units routed with 0 violations and no negative slack at WC and BC; worst WC setup +176 ps (register block), worst hold +6 ps (frame output at BC) | `make pnr` |
+| Equivalence of the routed netlists | proved | reduced build (197 s) and all 13 units equivalent to their RTL | `make pnr` |
 
 The requirements allow a block past 40,000 cells to be laid out at a reduced
 size or unit by unit, so the reduced build (1 port, deskew depth 16) and the
-twelve units alone are the layouts of record, and the default build is
-synthesized and timed only. Every figure of the table above was measured on
-the RTL and tests of this revision. Release 1.0 is not named, because one
-known issue below (the frames delivered after a lane slip) passes corrupted
-data without `err`.
+thirteen units alone are the layouts of record, and the default build is
+synthesized and timed only. Release 1.0 is not named yet, because the
+eight-core `.ci/run` has not yet passed whole on the revision that carries
+every fix (see the CI row). Every other check of the release passes on it,
+and no known issue below is a data corruption, a wrong time on an output or
+a hang.
 
 ## Known issues
 
 Each line gives an issue and its reason.
 
-- `make synth` meets 575 MHz with ideal clocks (+9 ps) only because synthesis aims at the clocks less 100 ps, which absorbs the redraw of the gate order that any RTL change causes (up to 146 ps of worst slack on one unit across seeds). Without the margin the revision before the time-path fixes missed by 39 ps.
+- `make synth` meets 575 MHz with ideal clocks (+9 ps) only because synthesis aims at the clocks less 100 ps, which absorbs most of the redraw of the gate order that any RTL change causes (up to 146 ps of worst slack on one unit across seeds). Even with the margin, the first two netlists with the frame check missed by 31 ps and 8 ps on stamp calculator paths that the change did not touch, which were then restructured (sign-off, section 2.7).
 - The equivalence check of the whole default build was undecided after 1,500 s, on an earlier revision, and was not run again. The reduced build and the units are checked instead.
-- `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38) and raises its macro area from 10,674 um2 to 17,731 um2 (`make pnr-reduced`). A real macro's abstract must be checked for the same fault.
-- The frame output proof is bounded at 17 cycles from reset, after two attempts at an unbounded one. Delivery in order of a frame that follows the one tracked is reached only in the simulator run of the same properties. k-induction fails its step from an unreachable state, because the content of the frame stores (write queue, buffer, end records, descriptors, output FIFO) has no invariants yet, and the prover reads no word of a memory (formal proofs, section 5).
+- `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38). A real macro's abstract must be checked for the same fault.
+- The frame output proof is bounded, after two attempts at an unbounded one: at 23 cycles from reset with every input free, and at 24 cycles with decoder words in the first 8 cycles only, because every input free to 24 cycles took 363 s of solver time under load. k-induction fails its step from an unreachable state, because the content of the frame stores (write queue, buffer, end records, descriptors, output FIFO) has no invariants yet, and the prover reads no word of a memory (formal proofs, section 5). The proof cuts the CRC result to a free input, so the CRC itself is checked by simulation only.
+- The stamp calculator and the reference capture interpolate with the applied rate 28 edges before the time base takes it, so for 28 edges after a rate change a stamp or captured instant can move by up to 7.8 ps at the largest rate limit (interface specification, section 7.1). No test measures this interval.
+- `pps_rate_limit` places each rate change on the edge that a snapshot of the time base shows, and only `rate_write_edge` checks the 32-edge latency of a rate write itself. The specification does not say when APPLIED_LO and APPLIED_HI show a new rate relative to the time of day.
+- The scoreboard accepts a range for FRAME_ERR_CNT in the tests with read-side parity errors, which the specification now fixes (register map, section 5.4). In `parity_frame` every affected stamp is invalid, so the stamp-fit part of the pairing rule for frames altered by buffer parity is not exercised there.
+- `fcs_positions` maps start positions to decoder word slots by the design document's rule that PCS lane k sits at slot k mod 4, which the interface specification does not state.
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
 - The Gray-coded crossings and the storage paths of the lane FIFOs are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`.
 - The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
-- The reference model of the PPS output assumes the nominal rate, the mailbox sweep of `servo_step_sweep` leaves out requests within 4 edges of the MBX_SEQ write, and no test checks that a stale sample restarts the holdover timer.
-- The frame check sequence is not checked. A lane slip between two markers delivers frames without `err` until the slipped lane's next marker position, as the interface specification, section 1, states.
 - Local parameters are not aligned in columns where the formatter's output differs from the house style.
