@@ -9,6 +9,8 @@ module tb;
 
 `ifdef TB_SMALL
   localparam cfg_t CFG = '{ports: 1, deskew_depth: 64, frame_words: 300, desc_depth: 100};
+`elsif TB_MIN
+  localparam cfg_t CFG = '{ports: 1, deskew_depth: 64, frame_words: 256, desc_depth: 64};
 `else
   localparam cfg_t CFG = CFG_DEFAULT;
 `endif
@@ -16,6 +18,10 @@ module tb;
   localparam realtime CLK_PERIOD = 1.739ns;
   localparam longint WATCHDOG = 400_000;
   localparam int RAM_W = AXIS_DATA_W + AXIS_DATA_W / 32;
+  localparam int TRUNC_LIMITS[3] = '{64, 96, 128};
+  localparam int BEHIND_PAIRS = 300;
+  localparam int BEHIND_DROPS = 800;
+  localparam int LATE_STAMP = 63;
 
   // ==========================================================================
   // Modes
@@ -48,12 +54,13 @@ module tb;
 
   class frame_c;
     int unsigned num;
-    byte         data       [$];
+    byte         data        [$];
     bit          dec_err;
     bit          dec_perr;
     bit          cancel;
     stamp_t      st;
     bit          send_stamp;
+    int          stamp_delay;
     // expected at the output
     int          out_len;
     bit          exp_trunc;
@@ -150,7 +157,7 @@ module tb;
 
   // Parity misses a second flip in the same 32-bit lane, so every lane of
   // every word is flipped at most once in a scenario.
-  bit          flipped          [int];
+  bit          flipped              [int];
 
   // counters of one scenario
   int          cnt_frame;
@@ -167,6 +174,13 @@ module tb;
   int          skipped;
   int          poisoned;
   int          unexplained_err;
+
+  // frame check results in consecutive cycles, and a discarded record right
+  // behind a kept one
+  int          cover_done_pairs;
+  int          cover_discard_behind;
+  bit          done_before;
+  bit          publish_before;
 
   function automatic void fail(input string msg);
     $error("%0t: %s", $realtime, msg);
@@ -225,12 +239,13 @@ module tb;
   function automatic frame_c new_frame(input int len, input bit cancel, input bit dec_err,
                                        input bit dec_perr);
     frame_c f = new();
-    f.num        = next_num;
-    next_num     = (next_num + 1) % (1 << NUM_W);
-    f.cancel     = cancel;
-    f.dec_err    = dec_err;
-    f.dec_perr   = dec_perr;
-    f.send_stamp = 1'b1;
+    f.num         = next_num;
+    next_num      = (next_num + 1) % (1 << NUM_W);
+    f.cancel      = cancel;
+    f.dec_err     = dec_err;
+    f.dec_perr    = dec_perr;
+    f.send_stamp  = 1'b1;
+    f.stamp_delay = 0;
     for (int i = 0; i < (cancel ? 0 : len); i++) begin
       f.data.push_back(byte'($urandom));
     end
@@ -387,7 +402,8 @@ module tb;
     return w;
   endfunction
 
-  // stamps follow their start in order, within 64 cycles
+  // Stamps follow their start in order, within 64 cycles, or after the
+  // frame's own delay where one is set.
   function automatic void schedule_stamp(input int unsigned num);
     frame_c       f;
     stamp_sched_t s;
@@ -412,7 +428,7 @@ module tb;
       return;
     end
     last    = (stamp_q.size() != 0) ? stamp_q[$].cycle : cycle;
-    s.cycle = cycle + longint'($urandom_range(63, 1));
+    s.cycle = cycle + longint'((f.stamp_delay > 0) ? f.stamp_delay : $urandom_range(63, 1));
     if (s.cycle <= last) begin
       s.cycle = last + 1;
     end
@@ -559,7 +575,9 @@ module tb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_frame = 1'b0;
+      in_frame       = 1'b0;
+      done_before    = 1'b0;
+      publish_before = 1'b0;
       got_data.delete();
       if (axis_req.tvalid) begin
         fail("tvalid in reset");
@@ -572,6 +590,15 @@ module tb;
       if (ev_resync) cnt_resync++;
       if (ev_perr) cnt_perr++;
       if (ev_fcs_err) cnt_fcs_err++;
+
+      if (dut.done_valid && done_before) begin
+        cover_done_pairs++;
+        if (!dut.done_tag.publish && publish_before) begin
+          cover_discard_behind++;
+        end
+      end
+      done_before    = dut.done_valid;
+      publish_before = dut.done_tag.publish;
 
       if (axis_req.tvalid && axis_rsp.tready) begin
         int nbytes;
@@ -614,21 +641,23 @@ module tb;
   // ==========================================================================
 
   task automatic clear_counts();
-    cnt_frame        = 0;
-    cnt_frame_err    = 0;
-    cnt_drop         = 0;
-    cnt_trunc        = 0;
-    cnt_resync       = 0;
-    cnt_perr         = 0;
-    cnt_fcs_err      = 0;
-    got_frames       = 0;
-    got_fcs_frames   = 0;
-    got_err_frames   = 0;
-    got_trunc_frames = 0;
-    skipped          = 0;
-    poisoned         = 0;
-    unexplained_err  = 0;
-    flips            = 0;
+    cnt_frame            = 0;
+    cnt_frame_err        = 0;
+    cnt_drop             = 0;
+    cnt_trunc            = 0;
+    cnt_resync           = 0;
+    cnt_perr             = 0;
+    cnt_fcs_err          = 0;
+    got_frames           = 0;
+    got_fcs_frames       = 0;
+    got_err_frames       = 0;
+    got_trunc_frames     = 0;
+    skipped              = 0;
+    poisoned             = 0;
+    unexplained_err      = 0;
+    flips                = 0;
+    cover_done_pairs     = 0;
+    cover_discard_behind = 0;
     flipped.delete();
   endtask
 
@@ -842,6 +871,80 @@ module tb;
     finish_scenario("fcs sweep", 1'b1, 0, 0);
   endtask
 
+  // Limits at one to four beats, so truncation meets a beat boundary and
+  // cuts the FCS off whole or in part. The limit changes only once every
+  // frame has taken the one before.
+  task automatic run_fcs_trunc();
+    rate_mode  = RATE_LINE;
+    ready_mode = RDY_ALWAYS;
+    foreach (TRUNC_LIMITS[i]) begin
+      set_max_len(TRUNC_LIMITS[i]);
+      for (int len = eff_max - 4; len <= eff_max + 40; len++) begin
+        frame_c f;
+        f = new_frame(len, 1'b0, 1'b0, 1'b0);
+        queue_frame(f, len % 2);
+        while (blk_q.size() > 64) begin
+          @(posedge clk);
+        end
+      end
+      wait_blocks_sent();
+      repeat (20) @(posedge clk);
+    end
+    finish_scenario("fcs truncation at a beat", 1'b1, 0, 0);
+  endtask
+
+  // A kept frame and a cancelled one right behind it, so the cancel record
+  // follows the kept record through the frame check. Stamps come one cycle
+  // after their start or as late as allowed, in turn.
+  task automatic run_cancel_behind();
+    set_max_len(16383);
+    rate_mode  = RATE_LINE;
+    ready_mode = RDY_ALWAYS;
+    for (int n = 0; n < BEHIND_PAIRS; n++) begin
+      frame_c f;
+      f = new_frame($urandom_range(100, 1), 1'b0, 1'b0, 1'b0);
+      f.stamp_delay = (n % 2 == 0) ? 1 : LATE_STAMP;
+      queue_frame(f, 0);
+      f = new_frame(0, 1'b1, 1'b0, 1'b0);
+      f.stamp_delay = (n % 2 == 0) ? 1 : LATE_STAMP;
+      queue_frame(f, 0);
+      while (blk_q.size() > 64) begin
+        @(posedge clk);
+      end
+    end
+    wait_blocks_sent();
+    finish_scenario("cancel behind a kept frame", 1'b1, 0, 0);
+    if (cover_discard_behind == 0) begin
+      fail("cancel behind a kept frame: no cancel record right behind a kept one");
+    end
+  endtask
+
+  // One-beat frames at one a cycle into an output that is ready 60 % of the
+  // time, so drops start right behind kept frames and the check returns a
+  // result in every cycle.
+  task automatic run_drop_behind();
+    set_max_len(16383);
+    rate_mode  = RATE_FULL;
+    ready_mode = RDY_RANDOM;
+    for (int n = 0; n < BEHIND_DROPS; n++) begin
+      frame_c f;
+      f = new_frame($urandom_range(32, 1), 1'b0, 1'b0, 1'b0);
+      f.stamp_delay = ($urandom_range(1, 0) == 1) ? 1 : LATE_STAMP;
+      queue_frame(f, 0);
+      while (blk_q.size() > 64) begin
+        @(posedge clk);
+      end
+    end
+    wait_blocks_sent();
+    ready_mode = RDY_ALWAYS;
+    finish_scenario("drop behind a kept frame", 1'b0, 0, 0);
+    $display("drop behind a kept frame: %0d results in consecutive cycles, %0d discards behind",
+             cover_done_pairs, cover_discard_behind);
+    if (cover_discard_behind == 0 || cover_done_pairs == 0) begin
+      fail("drop behind a kept frame: cover point not reached");
+    end
+  endtask
+
   task automatic run_parity();
     frame_c f;
     set_max_len(16383);
@@ -935,6 +1038,12 @@ module tb;
     restart(3);
     run_fcs_sweep(300);
     restart(3);
+    run_fcs_trunc();
+    restart(3);
+    run_cancel_behind();
+    restart(3);
+    run_drop_behind();
+    restart(3);
     run_random("random", 500, 16383, 1'b0);
     restart(3);
     run_random("random truncated", 300, 700, 1'b0);
@@ -954,6 +1063,8 @@ module tb;
     run_reset_mid_traffic();
     restart(3);
 `ifdef TB_SMALL
+    run_line_rate("line rate 65 bytes", 5000, 65, 1'b0);
+`elsif TB_MIN
     run_line_rate("line rate 65 bytes", 5000, 65, 1'b0);
 `else
     run_line_rate("line rate 65 bytes", 15000, 65, 1'b0);
