@@ -1491,9 +1491,9 @@ End record queue  ``CFG.desc_depth``      51      ``mtsu_ram_1r1w``
 End record fetch  4                       51      ``mtsu_fifo_reg``
 Descriptor queue  ``CFG.desc_depth``      147     ``mtsu_ram_1r1w``
 Frame check tags  7                       52      flops
-Write queue       4                       318     flops
+Write queue       4                       319     flops
 Stamp FIFO        32                      128     ``mtsu_fifo_reg``
-Descriptor fetch  4                       146     ``mtsu_fifo``
+Descriptor fetch  4                       147     ``mtsu_fifo``
 Output FIFO       4                       417     ``mtsu_fifo_reg``
 ================= ======================= ======= =================================
 
@@ -2556,10 +2556,10 @@ Deskew bank, D = 128  99     680    ``fakeregfile_64x64`` 11 x 2
 Frame buffer          264    256    ``fakeregfile_64x64`` 4 x 5
 Frame buffer          264    512    ``fakeregfile_64x64`` 8 x 5
 Frame buffer          264    1024   ``fakeregfile_64x64`` 16 x 5
-End record queue      50     64     flops                 -
-End record queue      50     256    ``fakeregfile_64x64`` 4 x 1
-Descriptor queue      146    64     ``fakeregfile_64x64`` 1 x 3
-Descriptor queue      146    256    ``fakeregfile_64x64`` 4 x 3
+End record queue      51     64     flops                 -
+End record queue      51     256    ``fakeregfile_64x64`` 4 x 1
+Descriptor queue      147    64     ``fakeregfile_64x64`` 1 x 3
+Descriptor queue      147    256    ``fakeregfile_64x64`` 4 x 3
 TDC histogram         34     128    ``fakeregfile_32x46`` 4 x 1
 TDC table             64     128    ``fakeregfile_64x64`` 2 x 1
 ===================== ====== ====== ===================== ==========
