@@ -317,7 +317,9 @@ cases found and their fixes.
      - Every record of the writer (end, truncation, drop and cancel) passes
        through the check, one in-order delay of ``FCS_LATENCY`` cycles,
        before the end pointer and the resolved number move.
-     - ``fcs_behind_good``, the committer's start number assertion
+     - ``fcs_behind_good``, the committer's start number assertion,
+       ``frame_out`` (cancel and drop right behind a kept frame, stamps one
+       cycle or 63 cycles after their start)
    * - 13
      - With the descriptor queue nearly full the writer keeps frame B while
        A's record is still in the delay and not yet counted. B finds no
@@ -330,8 +332,8 @@ cases found and their fixes.
        kept frame always finds a slot and only the writer drops frames.
        Assertions state that no descriptor or end record write finds its
        queue full.
-     - ``fcs_desc_full`` (64-entry descriptor queue), ``a_desc_write_room``
-       and ``a_desc_reserved`` in every test
+     - ``fcs_desc_full`` and ``frame_out_min`` (64-entry descriptor queue),
+       ``a_desc_write_room`` and ``a_desc_reserved`` in every test
    * - 14
      - A frame whose data fill two beats exactly ends with a terminate block
        that carries no byte, in a later word. A finishing stage built for 1
@@ -343,4 +345,5 @@ cases found and their fixes.
        stands.
      - ``frame_fcs`` (every length, ends alone after a full beat),
        ``fcs_positions`` (starts at all four block positions, no good frame
-       flagged), ``fcs_trunc`` at 64 and 128 bytes
+       flagged), ``fcs_trunc`` at 64 and 128 bytes, ``frame_out``
+       (truncation at 64, 96 and 128 bytes)
