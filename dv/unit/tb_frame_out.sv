@@ -23,6 +23,13 @@ module tb;
   localparam int BEHIND_DROPS = 800;
   localparam int LATE_STAMP = 63;
 
+  // TUSER bit positions of the interface specification
+  localparam int USER_STATUS_LSB = 110;
+  localparam int USER_ERR_BIT = 112;
+  localparam int USER_TRUNC_BIT = 113;
+  localparam int USER_FCS_BIT = 114;
+  localparam int USER_RSVD_LSB = 115;
+
   // ==========================================================================
   // Modes
   // ==========================================================================
@@ -505,9 +512,11 @@ module tb;
   endfunction
 
   function automatic void check_frame(input tuser_t first, input tuser_t last);
-    frame_c f;
-    int     idx;
-    bit     mismatch;
+    frame_c         f;
+    int             idx;
+    bit             mismatch;
+    logic   [127:0] first_bits;
+    logic   [127:0] last_bits;
 
     idx = -1;
     foreach (exp_q[i]) begin
@@ -548,6 +557,17 @@ module tb;
     if (last.fcs !== f.exp_fcs) begin
       fail($sformatf(
            "frame %0d of %0d bytes fcs %0b, expected %0b", f.num, f.out_len, last.fcs, f.exp_fcs));
+    end
+
+    // field positions against the specification's bit numbers
+    first_bits = first;
+    last_bits  = last;
+    if (first_bits[USER_STATUS_LSB+:2] !== 2'(f.exp_status) || last_bits[USER_FCS_BIT] !== f.exp_fcs
+        || last_bits[USER_TRUNC_BIT] !== f.exp_trunc || last_bits[USER_ERR_BIT] !== last.err
+        || last_bits[127:USER_RSVD_LSB] !== '0) begin
+      fail($sformatf(
+           "frame %0d TUSER bits %h on the first beat, %h on the last", f.num, first_bits, last_bits
+           ));
     end
     if (f.exp_err || f.exp_poison) begin
       if (!last.err) begin
