@@ -33,12 +33,18 @@ module mtsu_tb_axil
 
   task automatic write(input logic [15:0] addr, input logic [31:0] data,
                        output logic [1:0] resp);
+    acquire();
+    @(posedge clk);
+    write_channel(addr, data, resp);
+    busy = 1'b0;
+  endtask
+
+  task automatic write_channel(input logic [15:0] addr, input logic [31:0] data,
+                               output logic [1:0] resp);
     bit aw_done = 0;
     bit w_done = 0;
     int n = 0;
 
-    acquire();
-    @(posedge clk);
     req.awaddr  <= addr;
     req.awprot  <= '0;
     req.awvalid <= 1'b1;
@@ -80,7 +86,6 @@ module mtsu_tb_axil
     resp = rsp.bresp;
     @(posedge clk);
     req.bready <= 1'b0;
-    busy = 1'b0;
   endtask
 
   // Two writes whose handshakes fall gap cycles apart (1 or more), so they
@@ -178,10 +183,16 @@ module mtsu_tb_axil
 
   task automatic read(input logic [15:0] addr, output logic [31:0] data,
                       output logic [1:0] resp);
-    int n = 0;
-
     acquire();
     @(posedge clk);
+    read_channel(addr, data, resp);
+    busy = 1'b0;
+  endtask
+
+  task automatic read_channel(input logic [15:0] addr, output logic [31:0] data,
+                              output logic [1:0] resp);
+    int n = 0;
+
     req.araddr  <= addr;
     req.arprot  <= '0;
     req.arvalid <= 1'b1;
@@ -213,6 +224,28 @@ module mtsu_tb_axil
     resp = rsp.rresp;
     @(posedge clk);
     req.rready <= 1'b0;
+  endtask
+
+  // A write and a read presented offset cycles apart, the read later when
+  // offset is positive. The channels run on their own, so the read can
+  // sample its register in any cycle around the edge at which the write
+  // takes effect.
+  task automatic write_read(input logic [15:0] write_addr, input logic [31:0] write_data,
+                            input logic [15:0] read_addr, input int offset,
+                            output logic [1:0] write_resp, output logic [31:0] read_data,
+                            output logic [1:0] read_resp);
+    acquire();
+    @(posedge clk);
+    fork
+      begin
+        repeat (offset < 0 ? -offset : 0) @(posedge clk);
+        write_channel(write_addr, write_data, write_resp);
+      end
+      begin
+        repeat (offset > 0 ? offset : 0) @(posedge clk);
+        read_channel(read_addr, read_data, read_resp);
+      end
+    join
     busy = 1'b0;
   endtask
 
