@@ -275,6 +275,18 @@ can therefore differ from its definition by the fraction of a cycle times
 the change of rate, at most 7.8 ps at the largest rate limit and 0.35 ps at
 the reset limit. Outside those edges the definitions hold exactly.
 
+APPLIED_LO and APPLIED_HI show the applied rate ahead of the time base. A
+read of APPLIED_LO whose register is sampled in the cycle after edge n
+(section 5.1) returns bits 31:0 of R(n + 27), the rate of the advance from
+edge n + 27 to edge n + 28. The same read captures bits 43:32 of that
+value, and APPLIED_HI returns them until the next read of APPLIED_LO, so a
+read of APPLIED_LO followed by one of APPLIED_HI gives both halves of one
+rate. For a write of RATE_HI, NOMINAL_HI or RATE_LIMIT that takes effect at
+edge w, APPLIED_LO returns the old rate when it is sampled after edge w + 4
+or earlier and the new rate when it is sampled after edge w + 5 or later. A
+read can therefore show a new rate before the time base has taken it, but it
+does not show the old rate once the time base has.
+
 7.2 Steps and epochs
 --------------------
 

@@ -102,7 +102,7 @@ Offset Name              Access Reset        Fields
 0x054  REF_PERIOD        RW     0x3B9ACA00   29:0 reference period (ns), divides 10^9
 0x058  PPS_WIDTH         RW     0x000186A0   29:0 PPS output width (ns), 20 or more
 0x05C  DELAY_STEP        RW     0x0000028F   15:0 delay-line step (ns, 16 fraction bits)
-0x060  APPLIED_LO        RC     0x00000000   31:0 applied rate bits 31:0, captures APPLIED_HI
+0x060  APPLIED_LO        RC     live         31:0 applied rate bits 31:0, captures APPLIED_HI
 0x064  APPLIED_HI        RO     0x00000000   11:0 applied rate bits 43:32, as captured
 0x070  SNAP_NS           RC     0x00000000   29:0 nanoseconds, captures the snapshot
 0x074  SNAP_FRAC_EPOCH   RO     0x00000000   15:0 fraction, 31:16 epoch
@@ -124,10 +124,11 @@ Offset Name              Access Reset        Fields
 The rate words are nanoseconds per core cycle with 40 fraction bits, and
 the reset values of RATE and NOMINAL are the nominal rate at 575 MHz. BUILD0
 and BUILD1 give the build parameters. APPLIED_LO and APPLIED_HI show the rate
-word that the time-of-day counter applies after its clamp. A read of
-APPLIED_LO returns bits 31:0 of the applied rate in the cycle after the AR
-handshake and captures bits 43:32 of the same cycle for APPLIED_HI. The
-snapshot registers are described in section 5.6.
+word that the time-of-day counter applies after its clamp, and section 7.1
+gives the edge at which a read shows a new rate. A read of APPLIED_LO
+captures the high bits of the same rate word for APPLIED_HI, which reads
+zero until the first read of APPLIED_LO after the core reset. The snapshot
+registers are described in section 5.6.
 
 5.4 Port page
 -------------
