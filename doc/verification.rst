@@ -466,6 +466,12 @@ rate_write_edge         RATE_HI, NOMINAL_HI and RATE_LIMIT writes that each chan
                         snapshot                                                         which its write takes effect,
                                                                                          snapshot equal to the model bit
                                                                                          for bit
+applied_edge            RATE_HI, NOMINAL_HI and RATE_LIMIT each written with two values  Both halves equal to the cycle
+                        in turn that differ in both words of the applied rate. Each of   model's R(n + 27) for the sample
+                        15 writes is paired with an APPLIED_LO read sampled on one edge  edge n, APPLIED_HI zero before the
+                        from 4 before to 10 after the edge at which the write takes      first APPLIED_LO read, snapshots
+                        effect, and followed by an APPLIED_HI read. APPLIED_HI and       equal to the model bit for bit
+                        APPLIED_LO are also read once after the core reset
 ======================= ================================================================ ==================================
 
 4.1 Reference capture tests

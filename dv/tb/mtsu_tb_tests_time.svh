@@ -1144,6 +1144,163 @@
   endtask
 
   // ==========================================================================
+  // Applied rate readback
+  // ==========================================================================
+
+  localparam int TT_APPLIED_LEAD = 27;
+  localparam int TT_APPLIED_FIRST = -4;
+  localparam int TT_APPLIED_LAST = 10;
+
+  // A write placed to take effect at edge w, with an APPLIED_LO read whose
+  // register is sampled in the cycle after edge w + d, then an APPLIED_HI
+  // read. Both halves must hold the model's R(s + 27) for the sample edge
+  // s, which is the new rate from d = 5 on. The HI read samples a few
+  // cycles after the LO read, so at d = 4 the live rate is already new and
+  // only the capture gives the old high bits.
+  task automatic tt_applied_probe(input string name, input logic [15:0] addr,
+                                  input logic [31:0] data, input int d, output bit seen_new);
+    int          offset = d + 1;
+    longint      w;
+    longint      start;
+    longint      write_edge;
+    longint      sample;
+    longint      rate_old;
+    longint      rate_new;
+    longint      expected;
+    longint      applied;
+    logic [ 1:0] write_resp;
+    logic [ 1:0] read_resp;
+    logic [31:0] lo;
+    logic [31:0] hi;
+
+    @(negedge clk);
+    w = longint'(core_cycles) + 10;
+    start = w - 3 - (offset < 0 ? -offset : 0);
+    tt_wait_edge(start);
+    if (longint'(core_cycles) != start) begin
+      tb_error($sformatf("%s: probe at d = %0d called at edge %0d, %0d expected", name, d,
+                         core_cycles, start));
+    end
+    u_axil.write_read(addr, data, R_APPLIED_LO, offset, write_resp, lo, read_resp);
+    write_edge = tt_edge_of(u_axil.last_aw_ns) + 2;
+    sample = tt_edge_of(u_axil.last_ar_ns) + 1;
+    reg_read(R_APPLIED_HI, hi);
+    if (write_resp != 2'b00 || read_resp != 2'b00) begin
+      tb_error($sformatf("%s: write to %h responded %0d, APPLIED_LO read %0d", name, addr,
+                         write_resp, read_resp));
+    end
+    if (write_edge != w || sample != w + d) begin
+      tb_error($sformatf("%s: write took effect at edge %0d and the read sampled after edge %0d, %0d and %0d expected",
+                         name, write_edge, sample, w, w + d));
+    end
+
+    rate_old = mtsu_pps_model_rate(write_edge + TT_RATE_EDGES - 1);
+    rate_new = mtsu_pps_model_rate(write_edge + TT_RATE_EDGES);
+    expected = mtsu_pps_model_rate(sample + TT_APPLIED_LEAD);
+    applied = longint'({hi[11:0], lo});
+    if (rate_old == rate_new) begin
+      tb_error($sformatf("%s: the write to %h leaves the applied rate at %0d", name, addr,
+                         rate_old));
+    end
+    if (applied != expected || hi[31:12] != '0) begin
+      tb_error($sformatf("%s: APPLIED read %h_%h sampled %0d edges after the write, the model's R(n + %0d) is %h (old %h, new %h)",
+                         name, hi, lo, sample - write_edge, TT_APPLIED_LEAD, expected,
+                         rate_old, rate_new));
+    end
+    seen_new = applied == rate_new;
+    tt_wait_edge(w + TT_RATE_EDGES + 8);
+  endtask
+
+  // register word that writes value, the high word for RATE and NOMINAL
+  function automatic logic [31:0] tt_applied_word(input logic [15:0] addr, input longint value);
+    return addr == R_RATE_LIMIT ? 32'(value) : {20'h0, 12'(value >>> 32)};
+  endfunction
+
+  // One register, holding first_value, written with second_value and
+  // first_value in turn, once for every sample offset of the sweep, and
+  // left at first_value. The low word is staged before each RATE_HI or
+  // NOMINAL_HI write.
+  task automatic tt_applied_sweep(input string name, input logic [15:0] addr,
+                                  input longint first_value, input longint second_value);
+    logic [15:0] stage_addr = addr == R_RATE_HI ? R_RATE_LO : R_NOMINAL_LO;
+    longint      value;
+    bit          seen_new;
+    int          first_new = TT_APPLIED_LAST + 1;
+    int          last_old = TT_APPLIED_FIRST - 1;
+    snap_t       s;
+
+    for (int d = TT_APPLIED_FIRST; d <= TT_APPLIED_LAST; d++) begin
+      value = ((d - TT_APPLIED_FIRST) % 2 == 0) ? second_value : first_value;
+      if (addr != R_RATE_LIMIT) begin
+        reg_write(stage_addr, 32'(value));
+      end
+      tt_applied_probe(name, addr, tt_applied_word(addr, value), d, seen_new);
+      if (seen_new && d < first_new) begin
+        first_new = d;
+      end
+      if (!seen_new && d > last_old) begin
+        last_old = d;
+      end
+    end
+    if (addr != R_RATE_LIMIT) begin
+      reg_write(stage_addr, 32'(first_value));
+    end
+    reg_write(addr, tt_applied_word(addr, first_value));
+    $display("%s: APPLIED read the old rate up to %0d edges after the write and the new one from %0d edges after it",
+             name, last_old, first_new);
+    tt_wait_edge(longint'(core_cycles) + 100);
+    tt_snapshot(name, s);
+  endtask
+
+  // RATE_HI, NOMINAL_HI and RATE_LIMIT writes that each change both words
+  // of the applied rate, with APPLIED read on every edge from 4 before to
+  // 10 after the write
+  task automatic test_applied_edge();
+    longint      nominal = longint'(RATE_NOMINAL);
+    longint      largest = 64'hFFFF_FFFF;
+    longint      reset_limit = 64'h0B65_C6D6;
+    longint      fast = nominal + (64'sd1 <<< 33);
+    longint      low_nominal = nominal - (64'sd1 <<< 31);
+    longint      expected;
+    logic [31:0] lo;
+    logic [31:0] hi;
+
+    servo_bring_up();
+    tt_anchor("applied edge");
+
+    // APPLIED_HI holds zero until the first APPLIED_LO read after the reset
+    reg_read(R_APPLIED_HI, hi);
+    if (hi != '0) begin
+      tb_error($sformatf("APPLIED_HI reads %h before any APPLIED_LO read, zero expected", hi));
+    end
+    reg_read(R_APPLIED_LO, lo);
+    expected = mtsu_pps_model_rate(tt_edge_of(u_axil.last_ar_ns) + 1 + TT_APPLIED_LEAD);
+    reg_read(R_APPLIED_HI, hi);
+    if (longint'({hi[11:0], lo}) != expected || hi[31:12] != '0) begin
+      tb_error($sformatf("APPLIED reads %h_%h after the reset, %h expected", hi, lo, expected));
+    end
+
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(largest));
+    reg_write(R_RATE_LIMIT, 32'(largest));
+
+    reg_write(R_RATE_LO, 32'(fast));
+    reg_write(R_RATE_HI, {20'h0, 12'(fast >>> 32)});
+    tt_applied_sweep("RATE_HI", R_RATE_HI, fast, nominal);
+    tt_applied_sweep("NOMINAL_HI", R_NOMINAL_HI, nominal, low_nominal);
+    tt_applied_sweep("RATE_LIMIT", R_RATE_LIMIT, largest, reset_limit);
+
+    // reset values again for the closing snapshot
+    reg_write(R_RATE_LO, RATE_NOMINAL[31:0]);
+    reg_write(R_RATE_HI, {20'h0, RATE_NOMINAL[43:32]});
+    reg_write(R_RATE_LIMIT, 32'(reset_limit));
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(reset_limit));
+    repeat (100) @(posedge clk);
+    check_start = 1'b0;
+    anchor_tod();
+    tod_monitor_on = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1160,6 +1317,7 @@
       "pps_rate_limit":    test_pps_rate_limit();
       "servo_stale_holdover": test_servo_stale_holdover();
       "rate_write_edge":   test_rate_write_edge();
+      "applied_edge":      test_applied_edge();
       default:             found = 1'b0;
     endcase
   endtask
