@@ -279,8 +279,11 @@ FCS                        ``fcs`` on the last beat equals the model's check of 
                            ``err``, ``fcs`` and status 0. In parity_frame a frame may
                            carry ``err`` without ``fcs``, since its bytes change after
                            the check. Such a frame keeps the length of a frame sent,
-                           which may follow frames lost in a fault window, and differs
-                           from it in at most one bit per beat
+                           which may follow frames lost in a fault window, differs
+                           from it in at most one bit per beat, and pairs with it only
+                           if its stamp is invalid or within 5 ns of that frame's
+                           model stamp. Every other frame arrives as sent, and ``fcs``
+                           and ``err`` follow the model's check of the stored bytes
 Hold                       TVALID and every payload field stable while TREADY is low
 One stamp per frame        Each frame matches the next model frame, and its stamp is its
                            own (within 5 ns after settling, frames are 6.4 ns apart at
@@ -298,10 +301,9 @@ Counters                   FRAME_CNT equals delivered frames, DROP_CNT the dropp
                            FCS_ERR_CNT equals the frames that fail the model's check,
                            FRAME_ERR_CNT the frames delivered with ``err``, and
                            IRQ_STATUS.FCS is set exactly when a frame failed. In
-                           parity_frame FCS_ERR_CNT equals the frames with ``fcs`` and
-                           FRAME_ERR_CNT lies between those and the frames with ``err``,
-                           because the specification leaves open whether a parity error
-                           found at the read counts
+                           parity_frame FCS_ERR_CNT and FRAME_ERR_CNT equal the frames
+                           whose stored bytes fail or carry ``err`` by the model, since
+                           a parity error found at the read is not counted
 Gray jumps                 GRAY_JUMP_l is zero on every lane without an injected fault
 Reset                      TVALID, AWREADY, WREADY and ARREADY low while ``rst_n`` is low
                            and until the second rising edge after its release

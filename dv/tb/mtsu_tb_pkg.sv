@@ -222,8 +222,12 @@ package mtsu_tb_pkg;
     int  fcs_base;
 
     // Parity errors in the frame buffer change bytes after the check, so
-    // such a frame may carry err without fcs.
+    // such a frame may carry err without fcs. A run that sets this injects
+    // no other fault, so the model's flags give err and fcs as stored.
     bit  read_parity;
+    int  err_stored;
+    int  read_altered;
+    int  read_altered_stamped;
 
     int  measured;
     int  within_400;
@@ -326,6 +330,7 @@ package mtsu_tb_pkg;
       bit     fcs;
       bit     expect_fcs;
       bit     by_length;
+      bit     by_read;
       bit     unsure;
       tuser_t first;
       real    error_ns;
@@ -379,6 +384,8 @@ package mtsu_tb_pkg;
       if (expect_fcs) begin
         fcs_model++;
       end
+      // A frame read with parity errors is held to its stored bytes once it
+      // is paired.
       if (fcs != expect_fcs && !(read_parity && err && !fcs)) begin
         tb_error($sformatf("port %0d: frame of %0d bytes (trunc %0d) with fcs %0d, the model's check of its bytes gives %0d",
                            port, len, trunc, fcs, expect_fcs));
@@ -394,6 +401,7 @@ package mtsu_tb_pkg;
       found = -1;
       strict = -1;
       by_length = 0;
+      by_read = 0;
       unsure = allow_err;
       for (int i = next; i < mtsu_model_frame_count(port) && (strict < 0 || i < strict + SEARCH);
            i++) begin
@@ -437,10 +445,11 @@ package mtsu_tb_pkg;
                                               int'(first.frac), int'(first.epoch));
         if (flips <= beats.size() && (first.status == STAT_INVALID ||
                                       (candidate_ns < 0 ? -candidate_ns : candidate_ns) <= pair_bound_ns)) begin
-          $display("port %0d frame %0d: delivered with err, %0d bits flipped in %0d beats",
-                   port, i, flips, beats.size());
+          $display("port %0d frame %0d: delivered with err, %0d bits flipped in %0d beats, stamp status %0d",
+                   port, i, flips, beats.size(), first.status);
           found = i;
           by_length = 1;
+          by_read = 1;
         end
       end
 
@@ -479,7 +488,7 @@ package mtsu_tb_pkg;
       // A frame that matches nothing sent must carry err and fcs with an
       // invalid stamp, and only where the model cannot predict the bytes.
       if (found < 0) begin
-        if (err && fcs && first.status == STAT_INVALID && unsure) begin
+        if (err && fcs && first.status == STAT_INVALID && unsure && !read_parity) begin
           garbage++;
           altered++;
         end else begin
@@ -517,7 +526,7 @@ package mtsu_tb_pkg;
       // length and flags
       if (by_length || len != mtsu_model_frame_len(port, index)) begin
         altered++;
-        if (!(read_parity && err) && (!err || !fcs || first.status != STAT_INVALID)) begin
+        if (!by_read && (!err || !fcs || first.status != STAT_INVALID)) begin
           tb_error($sformatf("%s: %0d bytes that differ from the %0d sent, with err %0d, fcs %0d and stamp status %0d",
                              id, len, mtsu_model_frame_len(port, index), err, fcs, first.status));
         end
@@ -535,6 +544,34 @@ package mtsu_tb_pkg;
         end
         if (fcs != ((flags & FR_FCS) != 0) && !allow_err) begin
           tb_error($sformatf("%s: fcs %0d, expected %0d", id, fcs, (flags & FR_FCS) != 0));
+        end
+      end
+
+      // flags as stored
+      if (read_parity) begin
+        if ((flags & FR_ERR) != 0) begin
+          err_stored++;
+        end
+        if (by_read) begin
+          read_altered++;
+          if (first.status != STAT_INVALID) begin
+            read_altered_stamped++;
+          end
+          if (expect_fcs) begin
+            fcs_model--;
+          end
+          if ((flags & FR_FCS) != 0) begin
+            fcs_model++;
+          end
+        end
+        if (err != (by_read || (flags & FR_ERR) != 0)) begin
+          tb_error($sformatf("%s: err %0d, expected %0d (%s)", id, err,
+                             by_read || (flags & FR_ERR) != 0,
+                             by_read ? "read with parity errors" : "bytes as sent"));
+        end
+        if (fcs != ((flags & FR_FCS) != 0)) begin
+          tb_error($sformatf("%s: fcs %0d, the model's check of the stored bytes gives %0d", id,
+                             fcs, (flags & FR_FCS) != 0));
         end
       end
 
@@ -642,6 +679,10 @@ package mtsu_tb_pkg;
                port, delivered, cancelled, dropped, loose_missing, err_frames, trunc_frames, garbage);
       $display("port %0d: fcs %0d, failing by the model's check %0d, altered %0d", port,
                fcs_frames, fcs_model, altered);
+      if (read_parity) begin
+        $display("port %0d: err as stored %0d, altered by read parity %0d, %0d of them with a usable stamp",
+                 port, err_stored, read_altered, read_altered_stamped);
+      end
       $display("port %0d: stamps valid %0d, degraded %0d, invalid %0d, worst valid error %.3f ns",
                port, n_valid, n_degraded, n_invalid, worst_valid_ns);
       if (measured > 0) begin

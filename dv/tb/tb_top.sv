@@ -709,8 +709,8 @@ module tb_top
       reg_read(R_IRQ_STATUS, irq_status);
       for (int p = 0; p < NPORTS; p++) begin
         mtsu_scoreboard sb = scoreboards[p];
-        int fcs_expected = (sb.read_parity ? sb.fcs_frames : sb.fcs_model) - sb.fcs_base;
-        int err_expected = sb.err_frames - sb.err_base;
+        int fcs_expected = sb.fcs_model - sb.fcs_base;
+        int err_expected = (sb.read_parity ? sb.err_stored : sb.err_frames) - sb.err_base;
 
         // frame check and error counters
         read_port(p, P_FCS_ERR_CNT, value);
@@ -722,17 +722,11 @@ module tb_top
           tb_error($sformatf("port %0d: IRQ_STATUS.FCS %b after %0d failed frames", p,
                              irq_status[8 * p + IRQ_FCS], fcs_expected));
         end
+        // A parity error found as a beat is read does not count.
         read_port(p, P_FRAME_ERR_CNT, value);
-        if (value != err_expected && !sb.read_parity) begin
-          tb_error($sformatf("port %0d: frame error counter %0d, %0d frames delivered with err",
+        if (value != err_expected) begin
+          tb_error($sformatf("port %0d: frame error counter %0d, %0d frames ended with err as stored",
                              p, value, err_expected));
-        end
-
-        // The specification leaves open whether a parity error found as a
-        // beat is read counts, so such runs get a range.
-        if (sb.read_parity && (value > err_expected || value < fcs_expected)) begin
-          tb_error($sformatf("port %0d: frame error counter %0d outside %0d to %0d", p, value,
-                             fcs_expected, err_expected));
         end
 
         read_port(p, P_DROP_CNT, value);
