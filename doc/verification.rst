@@ -378,7 +378,10 @@ buffer_full             TREADY held low for 20 us with long frames, or with 64-b
                         frames (descriptor queue)
 max_len                 MAX_LEN of 200 bytes, frames up to 400 bytes                     trunc and err, TRUNC_CNT
 parity_deskew           Parity errors in a deskew bank                                   PERR_CNT, err on touched frames
-parity_frame            Parity errors in the frame buffer while TREADY is low            PERR_CNT, err on touched frames
+parity_frame            Parity errors in the frame buffer while TREADY is low, one row   PERR_CNT, err on touched frames,
+                        before the stamps are usable and one after 65,536 settling       FRAME_ERR_CNT exact. After
+                        cycles (SETTLED), so that the altered frames carry valid or      settling, altered frames with
+                        degraded stamps and pair by their fit                            usable stamps, none invalid
 fcs_behind_good         Back-to-back 64-byte frames, TREADY low one cycle in four, with  One stamp per frame in order,
                         a frame cancelled (start then error block, or start then empty   RESYNC_CNT 0, DROP_CNT equals
                         terminate) directly behind a good one at line rate, during six   frames sent less delivered,

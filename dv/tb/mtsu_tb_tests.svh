@@ -494,15 +494,24 @@
 
   task automatic test_parity(input bit frame_ram);
     int value;
+    int settled = 0;
 
     if (!`MTSU_HOOKS_CONNECTED) begin
       $fatal(1, "TEST FAILED: RAM hooks are not connected, so parity errors cannot be injected");
     end
+    void'($value$plusargs("SETTLED=%d", settled));
     scoreboards[0].allow_err = 1'b1;
     scoreboards[0].read_parity = frame_ram;
     set_ready(READY_RANDOM);
     bring_up();
     traffic_all(1, 64, 512, 1, 3);
+
+    // After settling every stamp is usable, and a frame that the flips alter
+    // pairs only where its stamp fits.
+    if (settled != 0) begin
+      settle();
+      scoreboards[0].strict_from_ns = $realtime;
+    end
     #10000.0;
     loose_around(0, $realtime, $realtime + 3.0 * interval_ns() + 5000.0);
     if (frame_ram) begin
@@ -524,6 +533,9 @@
              scoreboards[0].err_frames);
     if (value == 0 || scoreboards[0].err_frames == 0) begin
       tb_error("parity error not counted or no frame poisoned");
+    end
+    if (frame_ram && settled != 0 && scoreboards[0].read_altered_stamped == 0) begin
+      tb_error("no frame altered by frame buffer parity was delivered with a usable stamp");
     end
   endtask
 

@@ -114,7 +114,6 @@ Each line gives an issue and its reason.
 - The frame output proof is bounded, after two attempts at an unbounded one: at 23 cycles from reset with every input free, and at 24 cycles with decoder words in the first 8 cycles only, because every input free to 24 cycles took 363 s of solver time under load. k-induction fails its step from an unreachable state, because the content of the frame stores (write queue, buffer, end records, descriptors, output FIFO) has no invariants yet, and the prover reads no word of a memory (formal proofs, section 5). The proof cuts the CRC result to a free input, so the CRC itself is checked by simulation only.
 - The stamp calculator and the reference capture interpolate with the applied rate 28 edges before the time base takes it, so for 28 edges after a rate change a stamp or captured instant can move by up to 7.8 ps at the largest rate limit (interface specification, section 7.1). No test measures this interval.
 - `pps_rate_limit` places each rate change on the edge that a snapshot of the time base shows, and only `rate_write_edge` checks the 32-edge latency of a rate write itself. The specification does not say when APPLIED_LO and APPLIED_HI show a new rate relative to the time of day.
-- The scoreboard accepts a range for FRAME_ERR_CNT in the tests with read-side parity errors, which the specification now fixes (register map, section 5.4). In `parity_frame` every affected stamp is invalid, so the stamp-fit part of the pairing rule for frames altered by buffer parity is not exercised there.
 - `fcs_positions` maps start positions to decoder word slots by the design document's rule that PCS lane k sits at slot k mod 4, which the interface specification does not state.
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
 - The Gray-coded crossings and the storage paths of the lane FIFOs are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`.
