@@ -106,6 +106,9 @@ package mtsu_tb_pkg;
   localparam int TUSER_FCS       = 114;
   localparam int FCS_INIT        = 32'hFFFFFFFF;
 
+  // core cycles from a frame's end entering the check to its result
+  localparam int FCS_CHECK_CYCLES = 7;
+
   localparam int DIR_ERR_AFTER_START  = 1;
   localparam int DIR_LOSS_AFTER_START = 2;
   localparam int DIR_ERR_MID          = 4;
@@ -242,6 +245,12 @@ package mtsu_tb_pkg;
     // wire time from which every stamp must be usable
     real strict_from_ns;
 
+    // Frames handed over from stale_check_ns on must have left the wire at
+    // or after stale_wire_ns, so none from before a reset comes out after it.
+    real stale_check_ns;
+    real stale_wire_ns;
+    int  stale_frames;
+
     // cover counts
     int  start_lane[PCS_LANES];
     int  term_kind[8];
@@ -270,6 +279,8 @@ package mtsu_tb_pkg;
       first_valid_after_ns = -1.0;
       watch_from_ns = 1e18;
       strict_from_ns = 1e18;
+      stale_check_ns = 1e18;
+      stale_wire_ns = -1e18;
     endfunction
 
     // prefix comparison of a delivered frame against model frame index
@@ -507,6 +518,11 @@ package mtsu_tb_pkg;
         end
         mtsu_model_frame_release(port, i);
       end
+      if ($realtime >= stale_check_ns && mtsu_model_frame_wire(port, found) < stale_wire_ns) begin
+        stale_frames++;
+        tb_error($sformatf("port %0d frame %0d: delivered after the reset, wire %.3f ns before the restart at %.3f ns",
+                           port, found, mtsu_model_frame_wire(port, found), stale_wire_ns));
+      end
       flags = mtsu_model_frame_flags(port, found);
       next = found;
       index = next;
@@ -669,6 +685,14 @@ package mtsu_tb_pkg;
   int             fcs_unit_pass;
   int             fcs_unit_fail;
   int             fcs_unit_empty_end;
+
+  // frame check monitor, on while a test sets fcs_probe_on
+  bit             fcs_probe_on;
+  int             fcs_probe_ends;
+  int             fcs_probe_fails;
+  int             fcs_probe_inside;
+  int             fcs_probe_inside_fail;
+  bit             fcs_probe_last_fail;
 
   // ==========================================================================
   // Cover report

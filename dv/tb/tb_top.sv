@@ -157,7 +157,9 @@ module tb_top
     .clk        (clk),
     .rst_n      (rst_n),
     .beat_valid (beat_valid),
+    .beat_data  (beat_data),
     .end_valid  (end_valid),
+    .end_bytes  (end_bytes),
     .done_valid (done_valid),
     .done_fail  (done_fail)
   );
