@@ -216,4 +216,73 @@ module mtsu_tb_axil
     busy = 1'b0;
   endtask
 
+  // Two reads whose address handshakes fall in consecutive cycles, the
+  // second presented while the first waits for its data.
+  task automatic read_pair(input logic [15:0] addr_first, input logic [15:0] addr_second,
+                           output logic [31:0] data_first, output logic [31:0] data_second,
+                           output logic [1:0] resp_first, output logic [1:0] resp_second);
+    logic [31:0] data[2];
+    logic [1:0]  resp[2];
+    int          n;
+
+    acquire();
+    @(posedge clk);
+    req.araddr  <= addr_first;
+    req.arprot  <= '0;
+    req.arvalid <= 1'b1;
+    req.rready  <= 1'b1;
+    fork
+      // addresses
+      begin
+        n = 0;
+        for (int i = 0; i < 2; i++) begin
+          forever begin
+            @(negedge clk);
+            if (rsp.arready === 1'b1) begin
+              break;
+            end
+            if (++n > TIMEOUT) begin
+              $fatal(1, "register read of %h timed out", i == 0 ? addr_first : addr_second);
+            end
+          end
+          if (i == 0) begin
+            last_ar_ns = $realtime - CORE_PERIOD_NS / 2.0;
+          end
+          @(posedge clk);
+          if (i == 0) begin
+            req.araddr <= addr_second;
+          end else begin
+            req.arvalid <= 1'b0;
+          end
+        end
+      end
+
+      // data, in order
+      begin
+        int wait_cycles = 0;
+
+        for (int i = 0; i < 2; i++) begin
+          forever begin
+            @(negedge clk);
+            if (rsp.rvalid === 1'b1) begin
+              data[i] = rsp.rdata;
+              resp[i] = rsp.rresp;
+              break;
+            end
+            if (++wait_cycles > TIMEOUT) begin
+              $fatal(1, "register read data %0d of a pair timed out", i);
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join
+    data_first = data[0];
+    data_second = data[1];
+    resp_first = resp[0];
+    resp_second = resp[1];
+    req.rready <= 1'b0;
+    busy = 1'b0;
+  endtask
+
 endmodule
