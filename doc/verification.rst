@@ -27,7 +27,9 @@ Scoreboard               ``mtsu_tb_pkg.sv``         Frames, TKEEP, TLAST, TUSER,
 Tests                    ``mtsu_tb_tests.svh``      Test bodies, selected by ``+TEST``
 Cover points             ``mtsu_tb_cover.sv``       Covergroups of the test plan (section 5)
 Frame check probe        ``mtsu_tb_fcs_probe.sv``   Counts at the ports of every ``mtsu_frame_fcs``,
-                                                    bound by module name
+                                                    bound by module name. When a test turns it on,
+                                                    it predicts each end's result from the model's
+                                                    CRC of the bytes given to the unit
 Design hooks             ``tb_hooks.svh``           Paths of the RAM wrappers for parity injection
 ======================== ========================== ===============================================
 
@@ -420,6 +422,17 @@ reset_core              Core reset in mid-traffic, a write and then a read prese
                         second rising edge after a release at a falling edge, the write  at a falling edge, reset value,
                         must take effect and the read must return the reset value        realignment
 reset_lane              Lane reset in mid-traffic, a read in the release cycle           Register port unaffected
+reset_fcs               Frames of 64 to 160 bytes with data bit errors on every lane and Reset values in the first cycle,
+                        TREADY low one cycle in four. Twelve core resets, or ten lane    counts kept over a lane reset, no
+                        resets over the four lanes (+RESET=lane), each asserted 0 to 11  frame from before a core reset
+                        (0 to 9) cycles after a frame end whose bytes fail the model's   after it, every fcs flag and
+                        CRC enters the frame check, a third of them two thirds of a      FCS_ERR_CNT as the model's CRC
+                        cycle later. FCS_ERR_CNT and IRQ_STATUS are read in the first    gives, valid stamps within 800 ps
+                        two cycles after each release, each of them first after every
+                        other core reset. Each end must have its result 7 cycles later
+                        and none after a reset of the check. After a core reset the
+                        traffic stops, and it restarts once the port is aligned again.
+                        Valid stamps must return before the next reset
 marker_bit_error        One bit error in one marker while aligned                        One mismatch, no fault, no loss
 lane_clock_stop         One lane clock stopped for 100 us                                Recovery, no wrong valid stamp
 pps_default_period      Step to 3 us before a tick with the 1 s period                   Rise, code and fall on the edges

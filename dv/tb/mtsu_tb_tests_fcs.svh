@@ -376,6 +376,215 @@
   endtask
 
   // ==========================================================================
+  // Resets with frames inside the check
+  // ==========================================================================
+
+  localparam int  RESET_FCS_HOLD_NS = 100;
+
+  // A reset asserted on the falling edge races the testbench's own checks
+  // of that edge, so the late phase falls a third of a cycle after it.
+  localparam real RESET_FCS_LATE_NS = 1.2;
+
+  // Returns at the rising edge that takes into the check a frame end whose
+  // bytes fail (or pass) the model's CRC.
+  task automatic reset_fcs_wait_end(input bit want_fail, input real timeout_ns, output bit found);
+    int  ends = fcs_probe_ends;
+    real t0 = $realtime;
+
+    found = 1'b0;
+    while (!found && $realtime - t0 < timeout_ns) begin
+      @(posedge clk);
+      found = (fcs_probe_ends != ends) && (fcs_probe_last_fail == want_fail);
+      ends = fcs_probe_ends;
+    end
+  endtask
+
+  // FCS_ERR_CNT and IRQ_STATUS.FCS of port 0 against the failing results
+  // seen at the check since fails_base. The count may follow a result by a
+  // few cycles, so it must lie between low, taken at least 16 cycles before
+  // the reads, and the results up to the cycle after them.
+  task automatic reset_fcs_check_count(input string where, input int low, input int fails_base);
+    logic [31:0] count;
+    logic [31:0] status;
+    logic [1:0]  resp_count;
+    logic [1:0]  resp_status;
+    int          high;
+
+    u_axil.read_pair(port_reg(0, P_FCS_ERR_CNT), R_IRQ_STATUS, count, status, resp_count,
+                     resp_status);
+    high = fcs_probe_fails - fails_base;
+    if (resp_count != 2'b00 || resp_status != 2'b00 || int'(count) < low || int'(count) > high) begin
+      tb_error($sformatf("%s: FCS_ERR_CNT %0d (response %0d), %0d to %0d failing results at the check",
+                         where, count, resp_count, low, high));
+    end
+    if ((low > 0 && !status[IRQ_FCS]) || (high == 0 && status[IRQ_FCS])) begin
+      tb_error($sformatf("%s: IRQ_STATUS.FCS %b with %0d to %0d failing results at the check",
+                         where, status[IRQ_FCS], low, high));
+    end
+  endtask
+
+  task automatic reset_fcs_count_now(input string where, input int fails_base);
+    int low = fcs_probe_fails - fails_base;
+
+    repeat (16) @(posedge clk);
+    reset_fcs_check_count(where, low, fails_base);
+  endtask
+
+  // core reset, reads presented in reset
+  task automatic reset_fcs_core(input int offset, input real assert_ns, output real resume_ns);
+    logic [31:0] data[2];
+    logic [1:0]  resp[2];
+    logic [15:0] addr[2];
+    real         t_reset;
+    real         t_release;
+    real         from_ns;
+    bit          first_irq;
+
+    // The reads alternate, so each register is read in the first cycle.
+    addr[offset % 2] = port_reg(0, P_FCS_ERR_CNT);
+    addr[1 - offset % 2] = R_IRQ_STATUS;
+    #(assert_ns);
+    t_reset = $realtime;
+    from_ns = (scoreboards[0].next < mtsu_model_frame_count(0)) ?
+        mtsu_model_frame_wire(0, scoreboards[0].next) - 1.0 : t_reset - 1000.0;
+    rst_n = 1'b0;
+    traffic_all(0, 64, 64, 1, 1);
+    loose_around(0, from_ns, t_reset + 2000.0);
+    fork
+      begin
+        #(RESET_FCS_HOLD_NS);
+        @(negedge clk);
+        rst_n = 1'b1;
+        t_release = $realtime;
+        scoreboards[0].stale_check_ns = t_release;
+        scoreboards[0].stale_wire_ns = t_release;
+      end
+      u_axil.read_pair(addr[0], addr[1], data[0], data[1], resp[0], resp[1]);
+    join
+    first_irq = irq;
+    $display("%0t core reset %0d cycles after a failing end, reads %h then %h in the cycle opened %.2f cycles after the release",
+             $realtime, offset, data[0], data[1], (u_axil.last_ar_ns - t_release) / CORE_PERIOD_NS);
+    check_first_cycle("status read", u_axil.last_ar_ns - t_release);
+    if (data[0] != 32'h0 || data[1] != 32'h0 || resp[0] != 2'b00 || resp[1] != 2'b00) begin
+      tb_error($sformatf("core reset at offset %0d: %h reads %h and %h reads %h after the reset (responses %0d %0d)",
+                         offset, addr[0], data[0], addr[1], data[1], resp[0], resp[1]));
+    end
+    if (first_irq !== 1'b0) begin
+      tb_error($sformatf("core reset at offset %0d: irq %b after the reset", offset, first_irq));
+    end
+
+    // bring-up without traffic
+    reset_release_ns = t_release;
+    have_last_snap = 1'b0;
+    check_start = 1'b1;
+    repeat (200) @(posedge clk);
+    scoreboards[0].count_base = scoreboards[0].delivered + scoreboards[0].garbage +
+                                scoreboards[0].garbage_clean;
+    scoreboards[0].err_base = scoreboards[0].err_frames;
+    scoreboards[0].fcs_base = scoreboards[0].fcs_model;
+    scoreboards[0].have_last = 1'b0;
+    anchor_tod();
+    program_block();
+    reg_write(R_IRQ_MASK, 32'(1 << IRQ_FCS));
+    wait_aligned(0, 20.0 * interval_ns());
+    resume_ns = $realtime;
+    scoreboards[0].stale_wire_ns = resume_ns;
+  endtask
+
+  // lane reset, reads in its release cycle
+  task automatic reset_fcs_lane(input int offset, input real assert_ns, input int fails_base,
+                                output real resume_ns);
+    int  lane = offset % LANES;
+    int  low;
+    real t_reset;
+
+    #(assert_ns);
+    t_reset = $realtime;
+    low = fcs_probe_fails - fails_base;
+    gray_allowed[0][lane] = 1'b1;
+    loose_around(0, t_reset, t_reset + 4.0 * interval_ns() + 10000.0);
+    lane_rst_n[0][lane] = 1'b0;
+    #200.0;
+    @(negedge lane_clk[0][lane]);
+    lane_rst_n[0][lane] = 1'b1;
+    reset_fcs_check_count($sformatf("release of lane %0d reset at offset %0d", lane, offset),
+                          low, fails_base);
+    tod_monitor_on = 1'b1;
+    $display("%0t lane %0d reset %0d cycles after a failing end", $realtime, lane, offset);
+    wait_aligned(0, 20.0 * interval_ns());
+    resume_ns = $realtime;
+  endtask
+
+  // Each reset (+RESET=core or lane) lands OFFSETS cycles or fewer after a
+  // failing frame end enters the check.
+  task automatic test_reset_fcs();
+    string kind = "core";
+    int    offsets = 12;
+    int    fails_base = 0;
+    int    inside_fail[$];
+    int    inside_all[$];
+    real   resume_ns;
+    real   recovery;
+
+    void'($value$plusargs("RESET=%s", kind));
+    void'($value$plusargs("OFFSETS=%d", offsets));
+    fcs_probe_on = 1'b1;
+    set_ready(READY_ONE_IN_FOUR);
+    bring_up();
+    reg_write(R_IRQ_MASK, 32'(1 << IRQ_FCS));
+    traffic_all(1, 64, 160, 1, 3);
+    resume_ns = $realtime;
+    for (int offset = 0; offset < offsets; offset++) begin
+      bit found;
+
+      // valid stamps before the reset
+      wait_valid_after(0, resume_ns, 80000.0, recovery);
+      $display("%0t valid stamps %.2f us after the restart", $realtime, recovery / 1000.0);
+      #2000.0;
+      reset_fcs_count_now($sformatf("before reset %0d", offset), fails_base);
+
+      // bit errors, idle register port, failing end
+      for (int l = 0; l < LANES; l++) begin
+        mtsu_model_data_bit_error(0, l, 3);
+      end
+      #1000.0;
+      tod_monitor_on = 1'b0;
+      while (snap_busy || check_busy || u_axil.busy) begin
+        @(posedge clk);
+      end
+      reset_fcs_wait_end(1'b1, 5000.0, found);
+      if (!found) begin
+        tb_error($sformatf("no failing frame end at the check for reset %0d", offset));
+        tod_monitor_on = 1'b1;
+        continue;
+      end
+      repeat (offset) @(posedge clk);
+      inside_fail.push_back(fcs_probe_inside_fail);
+      inside_all.push_back(fcs_probe_inside);
+      if (kind == "lane") begin
+        reset_fcs_lane(offset, (offset % 3 == 2) ? RESET_FCS_LATE_NS : 0.37, fails_base,
+                       resume_ns);
+      end else begin
+        reset_fcs_core(offset, (offset % 3 == 2) ? RESET_FCS_LATE_NS : 0.37, resume_ns);
+        fails_base = fcs_probe_fails;
+        traffic_all(1, 64, 160, 1, 3);
+      end
+    end
+    wait_valid_after(0, resume_ns, 80000.0, recovery);
+    #5000.0;
+    reset_fcs_count_now("end of traffic", fails_base);
+    drain(50000.0);
+
+    $display("port 0: frame ends inside the check at each reset: %p", inside_all);
+    $display("port 0: failing frame ends inside the check at each reset: %p", inside_fail);
+    $display("port 0: %0d frame ends at the check, %0d failing results, %0d stale frames",
+             fcs_probe_ends, fcs_probe_fails, scoreboards[0].stale_frames);
+    if (scoreboards[0].fcs_frames == 0) begin
+      tb_error("port 0: no frame delivered with fcs");
+    end
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -388,6 +597,7 @@
       "fcs_trunc":        test_fcs_trunc();
       "fcs_fault":        test_fcs_fault();
       "fcs_parity_frame": test_fcs_parity_frame();
+      "reset_fcs":        test_reset_fcs();
       default:            found = 1'b0;
     endcase
   endtask
