@@ -426,13 +426,13 @@ reset_fcs               Frames of 64 to 160 bytes with data bit errors on every 
                         TREADY low one cycle in four. Twelve core resets, or ten lane    counts kept over a lane reset, no
                         resets over the four lanes (+RESET=lane), each asserted 0 to 11  frame from before a core reset
                         (0 to 9) cycles after a frame end whose bytes fail the model's   after it, every fcs flag and
-                        CRC enters the frame check, a third of them two thirds of a      FCS_ERR_CNT as the model's CRC
-                        cycle later. FCS_ERR_CNT and IRQ_STATUS are read in the first    gives, valid stamps within 800 ps
-                        two cycles after each release, each of them first after every
-                        other core reset. Each end must have its result 7 cycles later
-                        and none after a reset of the check. After a core reset the
-                        traffic stops, and it restarts once the port is aligned again.
-                        Valid stamps must return before the next reset
+                        CRC enters the frame check, 0.37 ns after a rising edge (1.2 ns  FCS_ERR_CNT as the model's CRC
+                        at every third offset). FCS_ERR_CNT and IRQ_STATUS are read in   gives, valid stamps within 800 ps
+                        the first two cycles after each release, each of them first
+                        after every other core reset. Each end must have its result 7
+                        cycles later and none after a reset of the check. After a core
+                        reset the traffic stops, and it restarts once the port is
+                        aligned again. Valid stamps must return before the next reset
 marker_bit_error        One bit error in one marker while aligned                        One mismatch, no fault, no loss
 lane_clock_stop         One lane clock stopped for 100 us                                Recovery, no wrong valid stamp
 pps_default_period      Step to 3 us before a tick with the 1 s period                   Rise, code and fall on the edges
