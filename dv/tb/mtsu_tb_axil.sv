@@ -31,10 +31,63 @@ module mtsu_tb_axil
     busy = 1'b1;
   endtask
 
-  task automatic write(input logic [15:0] addr, input logic [31:0] data,
-                       output logic [1:0] resp);
+  // Address and data handshakes of one write. With back_to_back set, the
+  // next write follows on the next edge, so both must be accepted together.
+  task automatic await_write_accept(input logic [15:0] addr, input bit back_to_back,
+                                    inout int n);
     bit aw_done = 0;
     bit w_done = 0;
+
+    while (!(aw_done && w_done)) begin
+      bit aw_now;
+      bit w_now;
+
+      @(negedge clk);
+      aw_now = req.awvalid && rsp.awready === 1'b1;
+      w_now = req.wvalid && rsp.wready === 1'b1;
+      if (aw_now) begin
+        last_aw_ns = $realtime - CORE_PERIOD_NS / 2.0;
+      end
+      @(posedge clk);
+      aw_done |= aw_now;
+      w_done |= w_now;
+      if (back_to_back && aw_now != w_now) begin
+        $fatal(1, "write pair: address and data of the first write accepted apart");
+      end
+
+      // The valids stay high into the second write, because a
+      // deassertion and a new assertion on one edge lost the second write's
+      // valid in Verilator.
+      if (!(aw_done && w_done && back_to_back)) begin
+        if (aw_now) begin
+          req.awvalid <= 1'b0;
+        end
+        if (w_now) begin
+          req.wvalid <= 1'b0;
+        end
+      end
+      if (++n > TIMEOUT) begin
+        $fatal(1, "register write to %h timed out", addr);
+      end
+    end
+  endtask
+
+  task automatic await_write_response(input string what, output logic [1:0] resp, inout int n);
+    forever begin
+      @(negedge clk);
+      if (rsp.bvalid === 1'b1) begin
+        break;
+      end
+      if (++n > TIMEOUT) begin
+        $fatal(1, "register write response %s timed out", what);
+      end
+    end
+    resp = rsp.bresp;
+    @(posedge clk);
+  endtask
+
+  task automatic write(input logic [15:0] addr, input logic [31:0] data,
+                       output logic [1:0] resp);
     int n = 0;
 
     acquire();
@@ -46,39 +99,8 @@ module mtsu_tb_axil
     req.wstrb   <= 4'hf;
     req.wvalid  <= 1'b1;
     req.bready  <= 1'b1;
-    while (!(aw_done && w_done)) begin
-      bit aw_now;
-      bit w_now;
-      @(negedge clk);
-      aw_now = req.awvalid && rsp.awready === 1'b1;
-      w_now = req.wvalid && rsp.wready === 1'b1;
-      if (aw_now) begin
-        last_aw_ns = $realtime - CORE_PERIOD_NS / 2.0;
-      end
-      @(posedge clk);
-      if (aw_now) begin
-        aw_done = 1;
-        req.awvalid <= 1'b0;
-      end
-      if (w_now) begin
-        w_done = 1;
-        req.wvalid <= 1'b0;
-      end
-      if (++n > TIMEOUT) begin
-        $fatal(1, "register write to %h timed out", addr);
-      end
-    end
-    forever begin
-      @(negedge clk);
-      if (rsp.bvalid === 1'b1) begin
-        break;
-      end
-      if (++n > TIMEOUT) begin
-        $fatal(1, "register write response for %h timed out", addr);
-      end
-    end
-    resp = rsp.bresp;
-    @(posedge clk);
+    await_write_accept(addr, 1'b0, n);
+    await_write_response($sformatf("for %h", addr), resp, n);
     req.bready <= 1'b0;
     busy = 1'b0;
   endtask
@@ -91,8 +113,6 @@ module mtsu_tb_axil
                             input int gap, output logic [1:0] resp_first,
                             output logic [1:0] resp_second);
     logic [1:0] resp[2];
-    bit         aw_done;
-    bit         w_done;
     int         n;
     int         wait_cycles;
 
@@ -103,8 +123,6 @@ module mtsu_tb_axil
       // requests
       begin
         for (int i = 0; i < 2; i++) begin
-          aw_done = 0;
-          w_done = 0;
           n = 0;
           req.awaddr <= i == 0 ? addr_first : addr_second;
           req.awprot <= '0;
@@ -114,38 +132,7 @@ module mtsu_tb_axil
             req.awvalid <= 1'b1;
             req.wvalid  <= 1'b1;
           end
-          while (!(aw_done && w_done)) begin
-            bit aw_now;
-            bit w_now;
-
-            @(negedge clk);
-            aw_now = req.awvalid && rsp.awready === 1'b1;
-            w_now = req.wvalid && rsp.wready === 1'b1;
-            if (aw_now) begin
-              last_aw_ns = $realtime - CORE_PERIOD_NS / 2.0;
-            end
-            @(posedge clk);
-            aw_done |= aw_now;
-            w_done |= w_now;
-            if (i == 0 && gap == 1 && aw_now != w_now) begin
-              $fatal(1, "write pair: address and data of the first write accepted apart");
-            end
-
-            // The valids stay high into the second write, because a
-            // deassertion and a new assertion on one edge lost the second
-            // write's valid in Verilator.
-            if (!(aw_done && w_done && i == 0 && gap == 1)) begin
-              if (aw_now) begin
-                req.awvalid <= 1'b0;
-              end
-              if (w_now) begin
-                req.wvalid <= 1'b0;
-              end
-            end
-            if (++n > TIMEOUT) begin
-              $fatal(1, "register write to %h timed out", i == 0 ? addr_first : addr_second);
-            end
-          end
+          await_write_accept(i == 0 ? addr_first : addr_second, i == 0 && gap == 1, n);
           if (i == 0) begin
             repeat (gap - 1) @(posedge clk);
           end
@@ -156,17 +143,7 @@ module mtsu_tb_axil
       begin
         wait_cycles = 0;
         for (int i = 0; i < 2; i++) begin
-          forever begin
-            @(negedge clk);
-            if (rsp.bvalid === 1'b1) begin
-              resp[i] = rsp.bresp;
-              break;
-            end
-            if (++wait_cycles > TIMEOUT) begin
-              $fatal(1, "register write response %0d of a pair timed out", i);
-            end
-          end
-          @(posedge clk);
+          await_write_response($sformatf("%0d of a pair", i), resp[i], wait_cycles);
         end
       end
     join
