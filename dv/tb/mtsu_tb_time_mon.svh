@@ -392,10 +392,9 @@
     tt_snapshot_check(name, s);
   endtask
 
-  // A write placed so that it takes effect at edge target. The bus goes
+  // Writes placed so that they take effect at edge target. The bus goes
   // from a call at the falling edge after edge e to effect at edge e + 3.
-  task automatic tt_write_at(input logic [15:0] addr, input logic [31:0] data,
-                             input longint target);
+  task automatic tt_wait_write(input string what, input longint target);
     if (longint'(core_cycles) != target - 3) begin
       @(negedge clk);
     end
@@ -403,9 +402,15 @@
       @(negedge clk);
     end
     if (longint'(core_cycles) != target - 3) begin
-      tb_error($sformatf("write to %h called at edge %0d, too late for edge %0d", addr,
-                         core_cycles, target));
+      tb_error($sformatf("%s called at edge %0d, too late for edge %0d", what, core_cycles,
+                         target));
     end
+  endtask
+
+  // one write at edge target
+  task automatic tt_write_at(input logic [15:0] addr, input logic [31:0] data,
+                             input longint target);
+    tt_wait_write($sformatf("write to %h", addr), target);
     reg_write(addr, data);
   endtask
 
@@ -418,16 +423,7 @@
     logic [1:0] resp_first;
     logic [1:0] resp_second;
 
-    if (longint'(core_cycles) != target - 3) begin
-      @(negedge clk);
-    end
-    while (longint'(core_cycles) < target - 3) begin
-      @(negedge clk);
-    end
-    if (longint'(core_cycles) != target - 3) begin
-      tb_error($sformatf("write pair to %h and %h called at edge %0d, too late for edge %0d",
-                         addr_first, addr_second, core_cycles, target));
-    end
+    tt_wait_write($sformatf("write pair to %h and %h", addr_first, addr_second), target);
     u_axil.write_pair(addr_first, data_first, addr_second, data_second, gap, resp_first,
                       resp_second);
     if (resp_first != 2'b00 || resp_second != 2'b00) begin
