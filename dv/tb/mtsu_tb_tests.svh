@@ -882,6 +882,14 @@
     end
   endfunction
 
+  // core reset held 100 ns, then released at a falling edge
+  task automatic release_core_reset(output real t_release);
+    #100.0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    t_release = $realtime;
+  endtask
+
   task automatic test_reset_core();
     logic [31:0] data;
     logic [1:0]  resp;
@@ -903,12 +911,7 @@
     #0.37;
     rst_n = 1'b0;
     fork
-      begin
-        #100.0;
-        @(negedge clk);
-        rst_n = 1'b1;
-        t_release = $realtime;
-      end
+      release_core_reset(t_release);
       u_axil.write(R_IRQ_MASK, 32'h5, resp);
     join
     reg_read(R_IRQ_MASK, data);
@@ -923,12 +926,7 @@
     #0.37;
     rst_n = 1'b0;
     fork
-      begin
-        #100.0;
-        @(negedge clk);
-        rst_n = 1'b1;
-        t_release = $realtime;
-      end
+      release_core_reset(t_release);
       u_axil.read(R_IRQ_MASK, data, resp);
     join
     $display("read presented in reset accepted %.2f cycles after the release, data %h",

@@ -988,12 +988,7 @@
     rst_n = 1'b0;
     mtsu_model_ref_reset();
     fork
-      begin
-        #100.0;
-        @(negedge clk);
-        rst_n = 1'b1;
-        release_ns = $realtime;
-      end
+      release_core_reset(release_ns);
       if (write) begin
         u_axil.write(REF_PPS_WINDOW, 32'h2710, resp);
       end else begin

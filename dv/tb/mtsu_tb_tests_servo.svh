@@ -893,12 +893,7 @@
     #0.37;
     rst_n = 1'b0;
     fork
-      begin
-        #100.0;
-        @(negedge clk);
-        rst_n = 1'b1;
-        t_release = $realtime;
-      end
+      release_core_reset(t_release);
       u_axil.read(R_SERVO_CTRL, data, resp);
     join
     $display("read presented in reset accepted %.2f cycles after the release, SERVO_CTRL %h",

@@ -143,10 +143,7 @@
     rst_n = 1'b0;
     fork
       begin
-        #100.0;
-        @(negedge clk);
-        rst_n = 1'b1;
-        t_release = $realtime;
+        release_core_reset(t_release);
         reset_release_ns = t_release;
         u_tod_mon.expect_step(1'b0, 0, first);
       end
