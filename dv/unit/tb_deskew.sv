@@ -454,6 +454,16 @@ module tb_deskew_env
     end
   endtask
 
+  // reset released mid-cycle, outputs checked in the first cycle after it
+  task automatic release_reset();
+    @(posedge clk);
+    #0.3;
+    rst_n = 1'b1;
+    @(posedge clk);
+    #0.1;
+    if (out_valid || aligned || fault) fail("output active in the first cycle after reset");
+  endtask
+
   // next marker round not yet written by any lane
   function automatic int next_marker();
     int lead = next_index[0];
@@ -513,12 +523,7 @@ module tb_deskew_env
 
     // reset with traffic running, then the first cycle out of it
     cycles(20);
-    @(posedge clk);
-    #0.3;
-    rst_n = 1'b1;
-    @(posedge clk);
-    #0.1;
-    if (out_valid || aligned || fault) fail("output active in the first cycle after reset");
+    release_reset();
 
     // alignment at skew equal to the depth
     wait_aligned(3 * INTERVAL_CYCLES, "at skew equal to the depth");
@@ -648,12 +653,7 @@ module tb_deskew_env
     if (out_valid || aligned) fail("output active in reset");
     cycles(5);
     for (int i = 0; i < LANES; i++) relock_lane(i);
-    @(posedge clk);
-    #0.3;
-    rst_n = 1'b1;
-    @(posedge clk);
-    #0.1;
-    if (out_valid || aligned || fault) fail("output active in the first cycle after reset");
+    release_reset();
     wait_aligned(3 * INTERVAL_CYCLES, "after core reset");
     wait_rounds(INTERVAL);
 
