@@ -586,11 +586,9 @@ static block_t idle_block(void)
 
 static block_t error_block(void)
 {
-  block_t b;
+  block_t b = idle_block();
   int i;
 
-  b.hdr = HDR_CTRL;
-  b.payload = BT_IDLE;
   for (i = 0; i < 8; i++) {
     b.payload |= (uint64_t)CTRL_ERROR << (8 + 7 * i);
   }
