@@ -31,6 +31,61 @@ module mtsu_tb_axil
     busy = 1'b1;
   endtask
 
+  // Address and data handshakes of one write. With back_to_back set, the
+  // next write follows on the next edge, so both must be accepted together.
+  task automatic await_write_accept(input logic [15:0] addr, input bit back_to_back,
+                                    inout int n);
+    bit aw_done = 0;
+    bit w_done = 0;
+
+    while (!(aw_done && w_done)) begin
+      bit aw_now;
+      bit w_now;
+
+      @(negedge clk);
+      aw_now = req.awvalid && rsp.awready === 1'b1;
+      w_now = req.wvalid && rsp.wready === 1'b1;
+      if (aw_now) begin
+        last_aw_ns = $realtime - CORE_PERIOD_NS / 2.0;
+      end
+      @(posedge clk);
+      aw_done |= aw_now;
+      w_done |= w_now;
+      if (back_to_back && aw_now != w_now) begin
+        $fatal(1, "write pair: address and data of the first write accepted apart");
+      end
+
+      // The valids stay high into the second write, because a
+      // deassertion and a new assertion on one edge lost the second write's
+      // valid in Verilator.
+      if (!(aw_done && w_done && back_to_back)) begin
+        if (aw_now) begin
+          req.awvalid <= 1'b0;
+        end
+        if (w_now) begin
+          req.wvalid <= 1'b0;
+        end
+      end
+      if (++n > TIMEOUT) begin
+        $fatal(1, "register write to %h timed out", addr);
+      end
+    end
+  endtask
+
+  task automatic await_write_response(input string what, output logic [1:0] resp, inout int n);
+    forever begin
+      @(negedge clk);
+      if (rsp.bvalid === 1'b1) begin
+        break;
+      end
+      if (++n > TIMEOUT) begin
+        $fatal(1, "register write response %s timed out", what);
+      end
+    end
+    resp = rsp.bresp;
+    @(posedge clk);
+  endtask
+
   task automatic write(input logic [15:0] addr, input logic [31:0] data,
                        output logic [1:0] resp);
     acquire();
@@ -41,8 +96,6 @@ module mtsu_tb_axil
 
   task automatic write_channel(input logic [15:0] addr, input logic [31:0] data,
                                output logic [1:0] resp);
-    bit aw_done = 0;
-    bit w_done = 0;
     int n = 0;
 
     req.awaddr  <= addr;
@@ -52,39 +105,8 @@ module mtsu_tb_axil
     req.wstrb   <= 4'hf;
     req.wvalid  <= 1'b1;
     req.bready  <= 1'b1;
-    while (!(aw_done && w_done)) begin
-      bit aw_now;
-      bit w_now;
-      @(negedge clk);
-      aw_now = req.awvalid && rsp.awready === 1'b1;
-      w_now = req.wvalid && rsp.wready === 1'b1;
-      if (aw_now) begin
-        last_aw_ns = $realtime - CORE_PERIOD_NS / 2.0;
-      end
-      @(posedge clk);
-      if (aw_now) begin
-        aw_done = 1;
-        req.awvalid <= 1'b0;
-      end
-      if (w_now) begin
-        w_done = 1;
-        req.wvalid <= 1'b0;
-      end
-      if (++n > TIMEOUT) begin
-        $fatal(1, "register write to %h timed out", addr);
-      end
-    end
-    forever begin
-      @(negedge clk);
-      if (rsp.bvalid === 1'b1) begin
-        break;
-      end
-      if (++n > TIMEOUT) begin
-        $fatal(1, "register write response for %h timed out", addr);
-      end
-    end
-    resp = rsp.bresp;
-    @(posedge clk);
+    await_write_accept(addr, 1'b0, n);
+    await_write_response($sformatf("for %h", addr), resp, n);
     req.bready <= 1'b0;
   endtask
 
@@ -96,8 +118,6 @@ module mtsu_tb_axil
                             input int gap, output logic [1:0] resp_first,
                             output logic [1:0] resp_second);
     logic [1:0] resp[2];
-    bit         aw_done;
-    bit         w_done;
     int         n;
     int         wait_cycles;
 
@@ -108,8 +128,6 @@ module mtsu_tb_axil
       // requests
       begin
         for (int i = 0; i < 2; i++) begin
-          aw_done = 0;
-          w_done = 0;
           n = 0;
           req.awaddr <= i == 0 ? addr_first : addr_second;
           req.awprot <= '0;
@@ -119,38 +137,7 @@ module mtsu_tb_axil
             req.awvalid <= 1'b1;
             req.wvalid  <= 1'b1;
           end
-          while (!(aw_done && w_done)) begin
-            bit aw_now;
-            bit w_now;
-
-            @(negedge clk);
-            aw_now = req.awvalid && rsp.awready === 1'b1;
-            w_now = req.wvalid && rsp.wready === 1'b1;
-            if (aw_now) begin
-              last_aw_ns = $realtime - CORE_PERIOD_NS / 2.0;
-            end
-            @(posedge clk);
-            aw_done |= aw_now;
-            w_done |= w_now;
-            if (i == 0 && gap == 1 && aw_now != w_now) begin
-              $fatal(1, "write pair: address and data of the first write accepted apart");
-            end
-
-            // The valids stay high into the second write, because a
-            // deassertion and a new assertion on one edge lost the second
-            // write's valid in Verilator.
-            if (!(aw_done && w_done && i == 0 && gap == 1)) begin
-              if (aw_now) begin
-                req.awvalid <= 1'b0;
-              end
-              if (w_now) begin
-                req.wvalid <= 1'b0;
-              end
-            end
-            if (++n > TIMEOUT) begin
-              $fatal(1, "register write to %h timed out", i == 0 ? addr_first : addr_second);
-            end
-          end
+          await_write_accept(i == 0 ? addr_first : addr_second, i == 0 && gap == 1, n);
           if (i == 0) begin
             repeat (gap - 1) @(posedge clk);
           end
@@ -161,17 +148,7 @@ module mtsu_tb_axil
       begin
         wait_cycles = 0;
         for (int i = 0; i < 2; i++) begin
-          forever begin
-            @(negedge clk);
-            if (rsp.bvalid === 1'b1) begin
-              resp[i] = rsp.bresp;
-              break;
-            end
-            if (++wait_cycles > TIMEOUT) begin
-              $fatal(1, "register write response %0d of a pair timed out", i);
-            end
-          end
-          @(posedge clk);
+          await_write_response($sformatf("%0d of a pair", i), resp[i], wait_cycles);
         end
       end
     join
@@ -179,6 +156,34 @@ module mtsu_tb_axil
     resp_second = resp[1];
     req.bready <= 1'b0;
     busy = 1'b0;
+  endtask
+
+  task automatic await_read_address(input logic [15:0] addr, inout int n);
+    forever begin
+      @(negedge clk);
+      if (rsp.arready === 1'b1) begin
+        break;
+      end
+      if (++n > TIMEOUT) begin
+        $fatal(1, "register read of %h timed out", addr);
+      end
+    end
+  endtask
+
+  task automatic await_read_data(input string what, output logic [31:0] data,
+                                 output logic [1:0] resp, inout int n);
+    forever begin
+      @(negedge clk);
+      if (rsp.rvalid === 1'b1) begin
+        break;
+      end
+      if (++n > TIMEOUT) begin
+        $fatal(1, "register read data %s timed out", what);
+      end
+    end
+    data = rsp.rdata;
+    resp = rsp.rresp;
+    @(posedge clk);
   endtask
 
   task automatic read(input logic [15:0] addr, output logic [31:0] data,
@@ -199,30 +204,11 @@ module mtsu_tb_axil
     req.rready  <= 1'b1;
     // The handshake is observed mid-cycle, where both signals are settled,
     // and the cycle's opening edge is the one whose time is captured.
-    forever begin
-      @(negedge clk);
-      if (rsp.arready === 1'b1) begin
-        break;
-      end
-      if (++n > TIMEOUT) begin
-        $fatal(1, "register read of %h timed out", addr);
-      end
-    end
+    await_read_address(addr, n);
     last_ar_ns = $realtime - CORE_PERIOD_NS / 2.0;
     @(posedge clk);
     req.arvalid <= 1'b0;
-    forever begin
-      @(negedge clk);
-      if (rsp.rvalid === 1'b1) begin
-        break;
-      end
-      if (++n > TIMEOUT) begin
-        $fatal(1, "register read data of %h timed out", addr);
-      end
-    end
-    data = rsp.rdata;
-    resp = rsp.rresp;
-    @(posedge clk);
+    await_read_data($sformatf("of %h", addr), data, resp, n);
     req.rready <= 1'b0;
   endtask
 
@@ -269,15 +255,7 @@ module mtsu_tb_axil
       begin
         n = 0;
         for (int i = 0; i < 2; i++) begin
-          forever begin
-            @(negedge clk);
-            if (rsp.arready === 1'b1) begin
-              break;
-            end
-            if (++n > TIMEOUT) begin
-              $fatal(1, "register read of %h timed out", i == 0 ? addr_first : addr_second);
-            end
-          end
+          await_read_address(i == 0 ? addr_first : addr_second, n);
           if (i == 0) begin
             last_ar_ns = $realtime - CORE_PERIOD_NS / 2.0;
           end
@@ -295,18 +273,7 @@ module mtsu_tb_axil
         int wait_cycles = 0;
 
         for (int i = 0; i < 2; i++) begin
-          forever begin
-            @(negedge clk);
-            if (rsp.rvalid === 1'b1) begin
-              data[i] = rsp.rdata;
-              resp[i] = rsp.rresp;
-              break;
-            end
-            if (++wait_cycles > TIMEOUT) begin
-              $fatal(1, "register read data %0d of a pair timed out", i);
-            end
-          end
-          @(posedge clk);
+          await_read_data($sformatf("%0d of a pair", i), data[i], resp[i], wait_cycles);
         end
       end
     join
