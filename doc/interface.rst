@@ -220,7 +220,8 @@ IRQ_STATUS.FCS is set. A frame that ends with ``err`` for a decode error, port f
 parity error in the deskew storage is checked in the same way, so it also
 carries ``fcs`` whenever its delivered bytes fail. A parity error found in
 the frame buffer as a beat is read sets ``err`` only, because the check
-runs on the bytes as they are written. Dropped and cancelled frames are not
+runs on the bytes as they are written. Its stamp and stamp status stay those
+that the stamp calculator gave the frame's start. Dropped and cancelled frames are not
 checked.
 
 The check lies between the frame's end entering the frame buffer and its

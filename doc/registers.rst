@@ -166,7 +166,10 @@ Offset Name              Access Reset        Fields
 0x254  CANCEL_CNT        RO     0x00000000   frames cancelled
 0x258  TRUNC_CNT         RO     0x00000000   frames truncated
 0x25C  RESYNC_CNT        RO     0x00000000   stamp and frame resynchronizations
-0x260  PERR_CNT          RO     0x00000000   parity errors
+0x260  PERR_CNT          RO     0x00000000   core cycles in which a read of the deskew
+                                             storage (one block of each lane) or of the
+                                             frame buffer (one beat) finds a parity error,
+                                             counted once when both do
 0x264  STAMP_INV_CNT     RO     0x00000000   stamps issued with status invalid by the stamp
                                              calculator (not those set invalid by the FCS check)
 0x268  FCS_ERR_CNT       RO     0x00000000   frames that failed the FCS check
