@@ -166,6 +166,9 @@ static double  noise_jitter_ps;
 static double  noise_wander_ppm;
 static double  noise_wander_us = 100.0;
 
+/* choices of the random tests, the same in every simulator */
+static uint64_t pick_rng = 1;
+
 static tod_anchor_t anchor;
 static int     anchor_epoch;
 static double  tod_ratio = 1.0;
@@ -337,6 +340,7 @@ void mtsu_model_init(int nports, int seed)
   int i;
 
   model_ports = nports < 1 ? 1 : (nports > MTSU_MODEL_PORTS ? MTSU_MODEL_PORTS : nports);
+  pick_rng = 0xD6E8FEB86659FD93ULL * (uint64_t)(seed + 1);
   model_interval = 16384;
   for (i = 0; i < MTSU_MODEL_PCS; i++) {
     marker_table[i] = marker_default[i];
@@ -380,6 +384,11 @@ void mtsu_model_init(int nports, int seed)
   epoch_sec[0] = 0;
   epoch_ns[0] = 0.0;
   tod_ratio = (1912194135263.0 / 1099511627776.0) * MTSU_MODEL_CORE_MHZ / 1000.0;
+}
+
+int mtsu_model_pick(int lo, int hi)
+{
+  return rng_range(&pick_rng, lo, hi);
 }
 
 void mtsu_model_set_marker(int lane, int m012)
@@ -678,6 +687,9 @@ static void frame_new(port_t *p, int len, long long round, int lane, int options
   for (i = 0; i < len - 4; i++) {
     f->data[i] = (uint8_t)rng_next(&p->rng);
   }
+  for (i = 0; i < len && len < 4; i++) {
+    f->data[i] = (uint8_t)rng_next(&p->rng);
+  }
   if (len >= 4) {
     fcs = mtsu_fcs_of(f->data, len - 4);
     for (i = 0; i < 4; i++) {
@@ -952,6 +964,81 @@ void mtsu_model_data_bit_error(int port, int phys, int count)
     } while (b < 0 || b % BLOCK_BITS < 2 || (b / BLOCK_BITS) % model_interval == 0);
     flip_add(p, phys, n);
   }
+}
+
+/* A line bit outside marker rounds and past the start of its PCS lane, so
+ * marker lock never sees it. */
+static int data_line_bit(const port_t *p, int phys, long long n)
+{
+  int k = p->slot_pcs[phys][n % MTSU_MODEL_SLOTS];
+  long long b = n / MTSU_MODEL_SLOTS - p->skew[k];
+
+  return b >= 0 && (b / BLOCK_BITS) % model_interval != 0;
+}
+
+/* One sync-header bit, which turns its block into an error block. */
+void mtsu_model_header_error(int port, int phys, int count)
+{
+  port_t *p = port_of(port, __func__);
+  int i;
+
+  for (i = 0; i < count && p->flip_count[phys] < MAX_FLIPS; i++) {
+    long long n;
+    long long b;
+    int k;
+
+    do {
+      n = (p->word[phys] + 16) * 64 + rng_range(&p->rng, 0, 64 * 1024);
+      k = p->slot_pcs[phys][n % MTSU_MODEL_SLOTS];
+      b = n / MTSU_MODEL_SLOTS - p->skew[k];
+    } while (!data_line_bit(p, phys, n) || b % BLOCK_BITS >= 2);
+    flip_add(p, phys, n);
+  }
+}
+
+/* Consecutive line bits of one physical lane, which spread over its five
+ * PCS lanes and may reach sync headers. */
+void mtsu_model_burst_error(int port, int phys, int bits)
+{
+  port_t *p = port_of(port, __func__);
+  long long n;
+  int clear;
+  int i;
+
+  if (p->flip_count[phys] + bits > MAX_FLIPS) {
+    return;
+  }
+  do {
+    n = (p->word[phys] + 16) * 64 + rng_range(&p->rng, 0, 64 * 1024);
+    clear = 1;
+    for (i = 0; i < bits; i++) {
+      clear &= data_line_bit(p, phys, n + i);
+    }
+  } while (!clear);
+  for (i = 0; i < bits; i++) {
+    flip_add(p, phys, n + i);
+  }
+}
+
+/* PCS lane of the least skew, whose blocks set the wire time of a round */
+int mtsu_model_earliest_lane(int port)
+{
+  const port_t *p = port_of(port, __func__);
+  int best = 0;
+  int k;
+
+  for (k = 1; k < MTSU_MODEL_PCS; k++) {
+    if (block_time(p, k, 1) < block_time(p, best, 1)) {
+      best = k;
+    }
+  }
+  return best;
+}
+
+/* whole blocks added to one PCS lane's skew while the port runs */
+void mtsu_model_block_slip(int port, int pcs_lane, int blocks)
+{
+  port_of(port, __func__)->skew[pcs_lane] += blocks * BLOCK_BITS;
 }
 
 void mtsu_model_lane_loss(int port, int phys, int blocks)

@@ -44,6 +44,7 @@ extern "C" {
  * ========================================================================== */
 
 void   mtsu_model_init(int ports, int seed);
+int    mtsu_model_pick(int lo, int hi);
 void   mtsu_model_set_marker(int lane, int m012);
 int    mtsu_model_marker(int lane);
 void   mtsu_model_set_interval(int interval);
@@ -84,6 +85,10 @@ void   mtsu_model_set_max_len(int port, int max_len);
 void   mtsu_model_marker_error(int port, int pcs_lane, int bit);
 void   mtsu_model_bit_error(int port, int phys, int count);
 void   mtsu_model_data_bit_error(int port, int phys, int count);
+void   mtsu_model_header_error(int port, int phys, int count);
+void   mtsu_model_burst_error(int port, int phys, int bits);
+void   mtsu_model_block_slip(int port, int pcs_lane, int blocks);
+int    mtsu_model_earliest_lane(int port);
 void   mtsu_model_lane_loss(int port, int phys, int blocks);
 void   mtsu_model_loose_window(int port, double from_ns, double to_ns);
 void   mtsu_model_loose_close(int port, double to_ns);
