@@ -13,6 +13,7 @@ package mtsu_tb_pkg;
   // ==========================================================================
 
   import "DPI-C" function void mtsu_model_init(input int ports, input int seed);
+  import "DPI-C" function int mtsu_model_pick(input int lo, input int hi);
   import "DPI-C" function void mtsu_model_set_marker(input int lane, input int m012);
   import "DPI-C" function int mtsu_model_marker(input int lane);
   import "DPI-C" function void mtsu_model_set_interval(input int interval);
@@ -45,6 +46,13 @@ package mtsu_tb_pkg;
                                                     input int count);
   import "DPI-C" function void mtsu_model_data_bit_error(input int port, input int phys,
                                                          input int count);
+  import "DPI-C" function void mtsu_model_header_error(input int port, input int phys,
+                                                       input int count);
+  import "DPI-C" function void mtsu_model_burst_error(input int port, input int phys,
+                                                      input int bits);
+  import "DPI-C" function void mtsu_model_block_slip(input int port, input int pcs_lane,
+                                                     input int blocks);
+  import "DPI-C" function int mtsu_model_earliest_lane(input int port);
   import "DPI-C" function void mtsu_model_lane_loss(input int port, input int phys,
                                                     input int blocks);
   import "DPI-C" function void mtsu_model_loose_window(input int port, input real from_ns,
@@ -221,9 +229,25 @@ package mtsu_tb_pkg;
     int  err_base;
     int  fcs_base;
 
+    // dropped frames that would have carried err or trunc
+    int  dropped_err;
+    int  dropped_trunc;
+
+    // After settling and outside fault windows, stamps that were invalid on
+    // a frame that passed its check, and stamp fields of a frame that failed
+    // it more than the pairing bound away from its wire time.
+    int  invalid_clean;
+    int  fcs_stamp_far;
+
     // Parity errors in the frame buffer change bytes after the check, so
     // such a frame may carry err without fcs.
     bit  read_parity;
+
+    // A slip can change the length of the frames it alters, so a failing
+    // frame of the right length may belong to an earlier frame. Cleared, a
+    // failing frame with unknown bytes pairs with no frame, and the frames
+    // it skips count as lost.
+    bit  pair_by_length;
 
     int  measured;
     int  within_400;
@@ -262,6 +286,7 @@ package mtsu_tb_pkg;
       next = 0;
       allow_drop = 0;
       allow_err = 0;
+      pair_by_length = 1;
       settle_ns = 1e18;
       bound_valid_ns = 0.8;
       pair_bound_ns = 5.0;
@@ -467,7 +492,7 @@ package mtsu_tb_pkg;
         end
         candidate_ns = mtsu_model_stamp_error(port, i, longint'(first.sec), int'(first.ns),
                                               int'(first.frac), int'(first.epoch));
-        if ((fcs && first.status == STAT_INVALID && (flags & FR_UNSURE) != 0) ||
+        if ((pair_by_length && fcs && first.status == STAT_INVALID && (flags & FR_UNSURE) != 0) ||
             (allow_err && (first.status == STAT_INVALID ||
                            (candidate_ns < 0 ? -candidate_ns : candidate_ns) <= pair_bound_ns))) begin
           $display("port %0d frame %0d: delivered with err and altered content", port, i);
@@ -504,6 +529,12 @@ package mtsu_tb_pkg;
           loose_missing++;
         end else begin
           dropped++;
+          if ((flags & FR_ERR) != 0) begin
+            dropped_err++;
+          end
+          if ((flags & FR_TRUNC) != 0) begin
+            dropped_trunc++;
+          end
         end
         mtsu_model_frame_release(port, i);
       end
@@ -593,6 +624,15 @@ package mtsu_tb_pkg;
       end
       if (first.status != STAT_INVALID && first.ns >= 30'd1_000_000_000) begin
         tb_error($sformatf("%s: stamp nanoseconds %0d", id, first.ns));
+      end
+      if (mtsu_model_frame_wire(port, index) > settle_ns && (flags & FR_LOOSE) == 0) begin
+        if (first.status == STAT_INVALID && !fcs) begin
+          invalid_clean++;
+        end
+        if (fcs && (flags & FR_UNSURE) == 0 &&
+            (error_ns < 0 ? -error_ns : error_ns) > pair_bound_ns) begin
+          fcs_stamp_far++;
+        end
       end
       if (mtsu_model_frame_wire(port, index) > settle_ns && (flags & FR_LOOSE) == 0 &&
           first.status != STAT_INVALID && (error_ns < 0 ? -error_ns : error_ns) > pair_bound_ns) begin

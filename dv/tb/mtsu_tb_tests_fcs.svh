@@ -376,6 +376,282 @@
   endtask
 
   // ==========================================================================
+  // Random mix on every port
+  // ==========================================================================
+
+  bit  mix_running;
+  int  mix_rounds;
+  int  mix_stalls[MAX_PORTS];
+  int  mix_data_errors[MAX_PORTS];
+  int  mix_header_errors[MAX_PORTS];
+  int  mix_bursts[MAX_PORTS];
+  int  mix_runts[MAX_PORTS];
+
+  // lengths and gaps of the random traffic of one port
+  task automatic mix_traffic(input int port, input int max_len);
+    int shortest;
+    int longest;
+    int gap;
+
+    case (mtsu_model_pick(0, 5))
+      0: begin
+        shortest = 64;
+        longest = 64;
+        gap = 0;
+      end
+      1: begin
+        shortest = 64;
+        longest = max_len;
+        gap = 3;
+      end
+      2: begin
+        shortest = max_len - 32;
+        longest = max_len + 64;
+        gap = 2;
+      end
+      3: begin
+        shortest = 64;
+        longest = 2 * max_len;
+        gap = 3;
+      end
+      4: begin
+        shortest = 65;
+        longest = 70;
+        gap = 1;
+      end
+      default: begin
+        shortest = 64;
+        longest = 1518;
+        gap = 2;
+      end
+    endcase
+    traffic(port, 1, shortest, longest, 0, gap);
+    $display("%0t port %0d: frames of %0d to %0d bytes, gaps of 0 to %0d blocks", $realtime,
+             port, shortest, longest, gap);
+  endtask
+
+  task automatic mix_errors(input int port);
+    int pick = mtsu_model_pick(0, 99);
+    int phys = mtsu_model_pick(0, LANES - 1);
+
+    int bits;
+
+    if (pick < 30) begin
+      bits = mtsu_model_pick(1, 3);
+      mtsu_model_data_bit_error(port, phys, bits);
+      mix_data_errors[port]++;
+      $display("%0t port %0d: %0d data bit errors on lane %0d", $realtime, port, bits, phys);
+    end else if (pick < 45) begin
+      bits = mtsu_model_pick(1, 2);
+      mtsu_model_header_error(port, phys, bits);
+      mix_header_errors[port]++;
+      $display("%0t port %0d: %0d sync-header errors on lane %0d", $realtime, port, bits, phys);
+    end else if (pick < 53) begin
+      bits = mtsu_model_pick(8, 24);
+      mtsu_model_burst_error(port, phys, bits);
+      mix_bursts[port]++;
+      $display("%0t port %0d: burst of %0d bit errors on lane %0d", $realtime, port, bits, phys);
+    end
+  endtask
+
+  // Frames from 1 to 63 bytes and around the maximum length, between the
+  // random ones.
+  task automatic mix_directed(input int port, input int max_len);
+    int pick = mtsu_model_pick(0, 9);
+
+    if (pick < 3) begin
+      repeat (mtsu_model_pick(1, 4)) begin
+        mtsu_model_directed(port, mtsu_model_pick(1, 63), mtsu_model_pick(0, 2), 0);
+        mix_runts[port]++;
+      end
+    end else if (pick < 5) begin
+      mtsu_model_directed(port, max_len - 1, 0, 0);
+      mtsu_model_directed(port, max_len, 1, 0);
+      mtsu_model_directed(port, max_len + 1, 0, 0);
+    end
+  endtask
+
+  // The first round of every port holds TREADY low long enough to fill the
+  // frame buffer, so every port drops frames.
+  task automatic mix_ready(input int port, input int round);
+    int pick = (round == 0) ? 0 : mtsu_model_pick(0, 9);
+
+    if (pick < 2) begin
+      ready_mode[port] = READY_HOLD_LOW;
+      mix_stalls[port]++;
+    end else if (pick < 5) begin
+      ready_mode[port] = READY_RANDOM;
+    end else if (pick < 8) begin
+      ready_mode[port] = READY_ONE_IN_FOUR;
+    end else begin
+      ready_mode[port] = READY_ALWAYS;
+    end
+  endtask
+
+  task automatic mix_loop(input int max_len[MAX_PORTS]);
+    mix_rounds = 0;
+    while (mix_running) begin
+      for (int p = 0; p < NPORTS; p++) begin
+        if (mix_rounds == 0 || mtsu_model_pick(0, 2) == 0) begin
+          mix_traffic(p, max_len[p]);
+        end
+        mix_errors(p);
+        mix_directed(p, max_len[p]);
+        mix_ready(p, mix_rounds);
+      end
+      #((mix_rounds == 0) ? 6000.0 : real'(mtsu_model_pick(1500, 5000)));
+      mix_rounds++;
+    end
+  endtask
+
+  // A whole-block slip of one PCS lane within the deskew depth faults the
+  // port at the lane's next marker position. Frames from the slip to the
+  // first valid stamp after realignment may be lost, cut or invalid.
+  task automatic mix_slip(input int port, input int lane);
+    real t_slip;
+    real t_marker;
+    real recovery;
+    int  faults;
+
+    t_slip = mtsu_model_lane_time(port, 0);
+    t_marker = mtsu_model_next_marker_time(port, lane, t_slip);
+    mtsu_model_block_slip(port, lane, 5);
+    loose_around(port, t_slip, t_slip + 1e9);
+    $display("%0t PCS lane %0d of port %0d slipped by 5 blocks, next marker position %.1f ns",
+             $realtime, lane, port, t_marker);
+
+    #(t_marker + 2000.0 - $realtime);
+    read_port(port, P_FAULT_CNT, faults);
+    if (faults == 0) begin
+      tb_error($sformatf("port %0d: no port fault at the slipped lane's marker position", port));
+    end
+    wait_aligned(port, 4.0 * interval_ns());
+    wait_valid_after(port, $realtime, 4.0 * interval_ns(), recovery);
+    if (recovery >= 0.0) begin
+      mtsu_model_loose_close(port, scoreboards[port].first_valid_after_ns);
+    end
+    $display("%0t port %0d realigned, valid stamps from %.1f ns", $realtime, port,
+             scoreboards[port].first_valid_after_ns);
+  endtask
+
+  task automatic fcs_random_checks(input int slip_port);
+    int irq_status;
+    int faults;
+    int drops;
+    int errors;
+    int flags;
+
+    reg_read(R_IRQ_STATUS, irq_status);
+    for (int p = 0; p < NPORTS; p++) begin
+      mtsu_scoreboard sb = scoreboards[p];
+      bit need_fault = (p == slip_port);
+
+      $display("port %0d: %0d rounds, %0d stalls, %0d data, %0d header and %0d burst errors, %0d runts sent",
+               p, mix_rounds, mix_stalls[p], mix_data_errors[p], mix_header_errors[p],
+               mix_bursts[p], mix_runts[p]);
+      $display("port %0d: %0d dropped (%0d with err, %0d longer than MAX_LEN), %0d lost or dropped in the slip window or to bit errors",
+               p, sb.dropped, sb.dropped_err, sb.dropped_trunc, sb.loose_missing);
+
+      // drops and faults
+      read_port(p, P_DROP_CNT, drops);
+      read_port(p, P_FAULT_CNT, faults);
+      if (drops < sb.dropped || drops > sb.dropped + sb.loose_missing) begin
+        tb_error($sformatf("port %0d: DROP_CNT %0d, %0d frames dropped and %0d more missing where they may be lost",
+                           p, drops, sb.dropped, sb.loose_missing));
+      end
+      if (drops == 0) begin
+        tb_error($sformatf("port %0d: no frame dropped", p));
+      end
+      if (need_fault != (faults != 0)) begin
+        tb_error($sformatf("port %0d: FAULT_CNT %0d, %0s slip", p, faults,
+                           need_fault ? "after a" : "without a"));
+      end
+      read_port(p, P_PERR_CNT, errors);
+      if (errors != 0) begin
+        tb_error($sformatf("port %0d: PERR_CNT %0d without a parity error", p, errors));
+      end
+
+      // interrupt sources other than FCS, which the counter check covers
+      flags = (irq_status >> (8 * p)) & 8'hFF;
+      if (flags[0] != (faults != 0) || flags[1] != (drops != 0) || flags[4:2] != 3'b000 ||
+          flags[7:6] != 2'b00) begin
+        tb_error($sformatf("port %0d: IRQ_STATUS %02h with %0d faults and %0d drops", p,
+                           flags, faults, drops));
+      end
+
+      // the stimulus reached every case
+      if (sb.trunc_frames == 0) begin
+        tb_error($sformatf("port %0d: no truncated frame delivered", p));
+      end
+      if (sb.fcs_frames == sb.trunc_frames) begin
+        tb_error($sformatf("port %0d: no frame failed its check other than by truncation", p));
+      end
+
+      // stamps
+      if (sb.invalid_clean != 0) begin
+        tb_error($sformatf("port %0d: %0d frames that passed their check with an invalid stamp after settling",
+                           p, sb.invalid_clean));
+      end
+      if (sb.fcs_stamp_far != 0) begin
+        tb_error($sformatf("port %0d: stamp fields of %0d failing frames away from their wire time",
+                           p, sb.fcs_stamp_far));
+      end
+    end
+  endtask
+
+  task automatic test_fcs_random();
+    int max_len[MAX_PORTS];
+    int slip_port;
+    int slip_lane;
+    int slip_ns;
+    int earliest;
+
+    skew_blocks = DESKEW / 2;
+    for (int p = 0; p < NPORTS; p++) begin
+      scoreboards[p].allow_drop = 1'b1;
+      scoreboards[p].pair_by_length = 1'b0;
+    end
+    set_ready(READY_RANDOM);
+    bring_up();
+    for (int p = 0; p < NPORTS; p++) begin
+      max_len[p] = mtsu_model_pick(160, 1024);
+      reg_write(port_reg(p, P_MAX_LEN), 32'(max_len[p]));
+      mtsu_model_set_max_len(p, max_len[p]);
+      $display("port %0d: maximum length %0d bytes", p, max_len[p]);
+    end
+
+    // The slip is drawn before the mix starts, so the two processes never
+    // draw in one time step, where their order is the simulator's choice.
+    // The earliest lane sets the wire time of every round, so its slip also
+    // moves the wire time of frames whose bytes it leaves whole.
+    slip_port = mtsu_model_pick(0, NPORTS - 1);
+    slip_ns = mtsu_model_pick(15000, 30000);
+    earliest = (mtsu_model_pick(0, 1) == 0);
+    void'($value$plusargs("EARLIEST=%d", earliest));
+    slip_lane = mtsu_model_pick(0, PCS_LANES - 2);
+    if (earliest != 0) begin
+      slip_lane = mtsu_model_earliest_lane(slip_port);
+    end else if (slip_lane >= mtsu_model_earliest_lane(slip_port)) begin
+      slip_lane++;
+    end
+
+    mix_running = 1'b1;
+    fork
+      mix_loop(max_len);
+      begin
+        #(real'(slip_ns));
+        mix_slip(slip_port, slip_lane);
+        settle();
+        #15000.0;
+        mix_running = 1'b0;
+      end
+    join
+    drain(60000.0);
+
+    fcs_random_checks(slip_port);
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -388,6 +664,7 @@
       "fcs_trunc":        test_fcs_trunc();
       "fcs_fault":        test_fcs_fault();
       "fcs_parity_frame": test_fcs_parity_frame();
+      "fcs_random":       test_fcs_random();
       default:            found = 1'b0;
     endcase
   endtask
