@@ -107,6 +107,8 @@ WANDER         50        Lane clock wander in ppm peak to peak, stamp accuracy t
 WANDER_US      100       Period of the wander in us
 SMALL          0         Minimum-size frames in the buffer-full test
 MAXLEN         128       MAX_LEN in bytes in the frame check truncation test
+EARLIEST       random    Slip of the earliest PCS lane (1) or of another lane (0)
+                         in the random frame check test
 WATCHDOG       600000    Core cycles after which a test fails as hung
 ============== ========= =========================================================
 
@@ -157,11 +159,16 @@ Marker bit error           One bit of one lane's next marker inverted on the
 Bit errors                 Random bits inverted on one physical lane
 Data bit errors            Random payload bits inverted on one physical lane,
                            never a sync header or a marker round
+Sync-header errors         One sync-header bit of a block outside marker rounds,
+                           which makes it an error block
+Bit error bursts           8 to 24 consecutive bits of one physical lane outside
+                           marker rounds, spread over its five PCS lanes
 Lane loss                  ``lane_valid`` low and random words for a number of
                            blocks
 Lane loss after a start    Lane loss from the round after a start block on
                            the start block's physical lane
-Skew change                Skew of one PCS lane moved during traffic
+Skew change                Skew of one PCS lane moved during traffic, or by
+                           whole blocks (a slip that keeps block lock)
 ========================== ===================================================
 
 Frames near a fault are marked loose. A loose frame may be lost, cut with
@@ -402,6 +409,20 @@ fcs_fault               The fault_after_start stimulus. At least one frame cut b
                         fault must be delivered                                          bytes give
 fcs_parity_frame        The parity_frame stimulus. No frame may carry fcs, because the   err without fcs, FCS_ERR_CNT 0
                         bytes were good when they were stored
+fcs_random              Every port at once, on fixed seeds, with its own MAX_LEN of 160  Every frame equal to its wire
+                        to 1,024 bytes. Rounds of 1.5 to 5 us change at random the       frame with its stamp, or with
+                        lengths (64 bytes back to back up to twice MAX_LEN, 65 to 70     the flags of its case. Missing
+                        bytes, up to 1,518 bytes), add frames of 1 to 63 bytes and at    frames count as drops outside
+                        MAX_LEN, inject data bit errors, sync-header errors and bursts,  the slip window. DROP_CNT,
+                        and set TREADY random, low one cycle in four, high, or held low  FRAME_CNT, FRAME_ERR_CNT,
+                        for the round, which drops whole frames (the first round of      FCS_ERR_CNT, TRUNC_CNT, FAULT_CNT
+                        every port is held low for 6 us). One PCS lane of one port       and IRQ_STATUS as the model and
+                        slips by 5 blocks 15 to 30 us after alignment. After settling    stimulus give. No invalid stamp
+                        and outside the slip window, a frame that passes its check may   on a passing frame, no failing
+                        not carry an invalid stamp, and a failing frame that the model   frame's stamp fields beyond 5 ns
+                        predicts keeps stamp fields within 5 ns of its wire time. The
+                        test choices come from the model, so both simulators see the
+                        same stimulus
 lane_assign             Random lane assignments with physical lane delays of 0 to        Accuracy over 3,000 stamps
                         16 ns, two seeds, lane clock noise as in stamp_accuracy
 lane_reset_earliest     Lane reset of the physical lane holding the earliest PCS lane    No valid stamp beyond 800 ps
@@ -679,7 +700,21 @@ frame_fcs              Every length from 1 to 256 bytes with a correct FCS and w
 4.5 Known failures
 ------------------
 
-``dv/tests/known_failures.txt`` lists no top-level test at present.
+The following table lists the top-level runs that ``dv/tests/known_failures.txt``
+holds, each with the first failure that both simulators show.
+
+======================== ===========================================================
+Run                      Failure
+======================== ===========================================================
+fcs_random_p1_d64_s88    Valid stamps 7.3 ns early on frames whose bytes the slip of
+                         the earliest PCS lane left whole, from the slip to the
+                         lane's next marker
+fcs_random_p1_d64_s113   The frame writer's word order assertion fails 0.2 us after
+                         a slip of PCS lane 11
+fcs_random_p2_d64_s92    The frame writer's word order assertion fails on port 0
+                         2.6 us after a burst of 15 bit errors on physical lane 1,
+                         with 64-byte frames back to back
+======================== ===========================================================
 
 5. Cover points
 ===============
