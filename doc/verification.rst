@@ -421,8 +421,8 @@ fcs_random              Every port at once, on fixed seeds, with its own MAX_LEN
                         and outside the slip window, a frame that passes its check may   on a passing frame, no failing
                         not carry an invalid stamp, and a failing frame that the model   frame's stamp fields beyond 5 ns
                         predicts keeps stamp fields within 5 ns of its wire time. The
-                        test choices come from the model, so both simulators see the
-                        same stimulus
+                        test draws its choices from the model, so both simulators see
+                        the same stimulus apart from the cycles of random TREADY
 lane_assign             Random lane assignments with physical lane delays of 0 to        Accuracy over 3,000 stamps
                         16 ns, two seeds, lane clock noise as in stamp_accuracy
 lane_reset_earliest     Lane reset of the physical lane holding the earliest PCS lane    No valid stamp beyond 800 ps
