@@ -29,6 +29,7 @@ extern "C" {
 #define CUT_BYTES     16
 #define EPOCHS        65536
 #define FRAC_PER_NS   65536.0
+#define MAX_RATE_SEGMENTS 1024
 #define TWO_PI        6.283185307179586
 
 #define HDR_DATA      2u
@@ -152,6 +153,12 @@ typedef struct {
   double    ns;
 } tod_anchor_t;
 
+typedef struct {
+  double    t;
+  double    ns;
+  double    ratio;
+} rate_segment_t;
+
 /* ==========================================================================
  * State
  * ========================================================================== */
@@ -169,6 +176,12 @@ static double  noise_wander_us = 100.0;
 static tod_anchor_t anchor;
 static int     anchor_epoch;
 static double  tod_ratio = 1.0;
+static double  anchor_ratio = 1.0;
+
+/* rate changes since the anchor, each from its instant on */
+static rate_segment_t rate_segments[MAX_RATE_SEGMENTS];
+static int     rate_segment_count;
+
 static int     epoch_known[EPOCHS];
 static long long epoch_sec[EPOCHS];
 static double  epoch_ns[EPOCHS];
@@ -380,6 +393,8 @@ void mtsu_model_init(int nports, int seed)
   epoch_sec[0] = 0;
   epoch_ns[0] = 0.0;
   tod_ratio = (1912194135263.0 / 1099511627776.0) * MTSU_MODEL_CORE_MHZ / 1000.0;
+  anchor_ratio = tod_ratio;
+  rate_segment_count = 0;
 }
 
 void mtsu_model_set_marker(int lane, int m012)
@@ -1161,6 +1176,8 @@ void mtsu_model_tod_anchor(double t_ns, long long sec, int ns, int frac, int epo
   anchor.t = t_ns;
   anchor.sec = sec;
   anchor.ns = ns + frac / FRAC_PER_NS;
+  anchor_ratio = tod_ratio;
+  rate_segment_count = 0;
   anchor_epoch = epoch & 0xFFFF;
   epoch_known[anchor_epoch] = 1;
   epoch_sec[anchor_epoch] = 0;
@@ -1179,13 +1196,42 @@ void mtsu_model_tod_step(int epoch, int neg, long long sec, int ns)
   epoch_ns[to] = n;
 }
 
+/* Nanoseconds of the anchor epoch at instant t_ns, before the steps. The
+ * scale is linear between rate changes, so frames still in flight across a
+ * change keep the rate of their own instant. */
+static double scale_ns(double t_ns)
+{
+  int i;
+
+  for (i = rate_segment_count - 1; i >= 0; i--) {
+    if (t_ns >= rate_segments[i].t) {
+      return rate_segments[i].ns + (t_ns - rate_segments[i].t) * rate_segments[i].ratio;
+    }
+  }
+  return anchor.ns + (t_ns - anchor.t) * anchor_ratio;
+}
+
+/* The time of day advances at rate (ns per core cycle, 40 fraction bits)
+ * from instant t_ns on. Changes arrive in time order, and a change at or
+ * before the last one replaces the later ones. */
 void mtsu_model_set_rate(double t_ns, long long rate)
 {
-  double elapsed = (t_ns - anchor.t) * tod_ratio;
+  double ratio = ((double)rate / 1099511627776.0) * MTSU_MODEL_CORE_MHZ / 1000.0;
+  double ns = scale_ns(t_ns);
 
-  anchor.ns += elapsed;
-  anchor.t = t_ns;
-  tod_ratio = ((double)rate / 1099511627776.0) * MTSU_MODEL_CORE_MHZ / 1000.0;
+  while (rate_segment_count > 0 && rate_segments[rate_segment_count - 1].t >= t_ns) {
+    rate_segment_count--;
+  }
+  if (rate_segment_count == MAX_RATE_SEGMENTS) {
+    fprintf(stderr, "mtsu_model: more than %d rate changes since the anchor\n",
+            MAX_RATE_SEGMENTS);
+    exit(2);
+  }
+  rate_segments[rate_segment_count].t = t_ns;
+  rate_segments[rate_segment_count].ns = ns;
+  rate_segments[rate_segment_count].ratio = ratio;
+  rate_segment_count++;
+  tod_ratio = ratio;
 }
 
 void mtsu_model_set_port_offsets(int port, int epoch, int latency, int asym)
@@ -1230,14 +1276,14 @@ double mtsu_model_tod_at(double t_ns, int epoch)
 {
   int e = epoch & 0xFFFF;
 
-  return anchor.ns + epoch_ns[e] + (t_ns - anchor.t) * tod_ratio +
+  return epoch_ns[e] + scale_ns(t_ns) +
          (double)(anchor.sec + epoch_sec[e]) * 1e9;
 }
 
 double mtsu_model_tod_error(double t_ns, long long sec, int ns, int frac, int epoch)
 {
   int e = epoch & 0xFFFF;
-  double expect_ns = anchor.ns + epoch_ns[e] + (t_ns - anchor.t) * tod_ratio;
+  double expect_ns = epoch_ns[e] + scale_ns(t_ns);
 
   if (!epoch_known[e]) {
     return 1e18;
@@ -1250,7 +1296,7 @@ double mtsu_model_expected_ns(int port, int index, int epoch)
   const port_t *p = port_of(port, __func__);
   int e = epoch & 0xFFFF;
 
-  return anchor.ns + epoch_ns[e] + (p->frames[index].wire - anchor.t) * tod_ratio -
+  return epoch_ns[e] + scale_ns(p->frames[index].wire) -
          port_offset_ns(p, e);
 }
 
@@ -1275,7 +1321,7 @@ double mtsu_model_rate_ns(void)
 double mtsu_model_pps_rest(double t_ns, int epoch, int period, int offset)
 {
   int e = epoch & 0xFFFF;
-  double ns = anchor.ns + epoch_ns[e] + (t_ns - anchor.t) * tod_ratio;
+  double ns = epoch_ns[e] + scale_ns(t_ns);
   double rest;
 
   ns = fmod(ns - (double)offset, 1e9);

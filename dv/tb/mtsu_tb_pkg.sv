@@ -242,6 +242,13 @@ package mtsu_tb_pkg;
     // wire time from which every stamp must be usable
     real strict_from_ns;
 
+    // stamp errors of delivered frames, kept for tests that judge them
+    bit  keep_stamps;
+    real kept_wire_ns[$];
+    real kept_error_ns[$];
+    int  kept_status[$];
+    int  kept_lane[$];
+
     // cover counts
     int  start_lane[PCS_LANES];
     int  term_kind[8];
@@ -270,6 +277,7 @@ package mtsu_tb_pkg;
       first_valid_after_ns = -1.0;
       watch_from_ns = 1e18;
       strict_from_ns = 1e18;
+      keep_stamps = 0;
     endfunction
 
     // prefix comparison of a delivered frame against model frame index
@@ -554,6 +562,12 @@ package mtsu_tb_pkg;
       // stamp
       error_ns = mtsu_model_stamp_error(port, index, longint'(first.sec), int'(first.ns),
                                         int'(first.frac), int'(first.epoch));
+      if (keep_stamps) begin
+        kept_wire_ns.push_back(mtsu_model_frame_wire(port, index));
+        kept_error_ns.push_back(error_ns);
+        kept_status.push_back(int'(first.status));
+        kept_lane.push_back(mtsu_model_frame_lane(port, index));
+      end
       if (mtsu_model_frame_wire(port, index) > strict_from_ns && first.status == STAT_INVALID) begin
         tb_error($sformatf("%s: stamp invalid after recovery (wire %.3f ns)", id,
                            mtsu_model_frame_wire(port, index)));
