@@ -1144,6 +1144,362 @@
   endtask
 
   // ==========================================================================
+  // Stamps and captures after a rate change
+  // ==========================================================================
+
+  import "DPI-C" function void mtsu_model_set_rate(input real t_ns, input longint rate);
+
+  // The clamp output leads R(n) by 28 edges, so an instant between edges n
+  // and n + 1 may be scaled by R(n + 28) for the 28 edges before R changes.
+  localparam int  TT_LEAD_EDGES   = 28;
+  localparam real TT_RATE_UNIT_NS = 1.0 / 1099511627776.0;
+  localparam real TT_EXACT_NS     = 0.001;
+
+  longint tt_rate_edges[$];
+
+  // phase boundaries on the wire, each with the edge of its first change
+  real    tt_phase_start[$];
+  longint tt_phase_change[$];
+  string  tt_phase_name[$];
+
+  real    tt_capture_worst_out;
+  real    tt_capture_worst_in;
+  real    tt_capture_worst_lead;
+  int     tt_captures_in;
+  int     tt_captures_out;
+
+  function automatic longint tt_clamp(input longint rate, input longint nominal,
+                                      input longint limit);
+    if (rate > nominal + limit) begin
+      return nominal + limit;
+    end
+    if (rate < nominal - limit) begin
+      return nominal - limit;
+    end
+    return rate;
+  endfunction
+
+  function automatic real tt_abs(input real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // the first edge after n at which R took a new rate, or -1
+  function automatic longint tt_next_change(input longint n);
+    foreach (tt_rate_edges[i]) begin
+      if (tt_rate_edges[i] > n) begin
+        return tt_rate_edges[i];
+      end
+    end
+    return -1;
+  endfunction
+
+  // PPS_TB and PPS_OFS of the pulse whose first rising core edge at or
+  // after it is edge n, with code c
+  task automatic tt_capture_check(input string name, input longint n, input real t_pulse,
+                                  input int code, input int accepts_before);
+    logic [31:0] data;
+    longint      raw;
+    real         seen_ns;
+    real         ofs_ns;
+    real         tb_ns;
+    real         fraction;
+    real         defined_ns;
+    real         lead_ns;
+    real         bound_ns;
+    longint      d;
+    bit          in_window;
+
+    reg_read(REF_ACCEPT_CNT, data);
+    if (int'(data) != accepts_before + 1) begin
+      tb_error($sformatf("%s: ACCEPT_CNT %0d after one pulse, %0d expected", name, data,
+                         accepts_before + 1));
+    end
+    ref_read64(REF_PPS_TB_LO, raw);
+    seen_ns = real'(raw) / 65536.0;
+    ref_read64(REF_PPS_OFS_LO, raw);
+    ofs_ns = ref_signed48(raw);
+
+    // C = E(n) - f(c) x R(n) with the ideal table, against the same with R(n + 28)
+    mtsu_pps_model_run(n + TT_LEAD_EDGES);
+    tb_ns = real'(mtsu_pps_model_tod(n)) / 65536.0;
+    fraction = (real'(code) + 0.5) / 256.0;
+    defined_ns = tb_ns - fraction * real'(mtsu_pps_model_rate(n)) * TT_RATE_UNIT_NS;
+    lead_ns = tb_ns - fraction * real'(mtsu_pps_model_rate(n + TT_LEAD_EDGES)) * TT_RATE_UNIT_NS;
+    d = n - (tt_rate_edges[$]);
+    in_window = d >= -TT_LEAD_EDGES && d < 0;
+    bound_ns = TT_EXACT_NS + (in_window ? tt_abs(lead_ns - defined_ns) : 0.0);
+    $display("%s: pulse on edge %0d from the rate change, code %0d, PPS_TB %.4f ns, %.2f ps from the definition, %.2f ps from R(n + 28), PPS_OFS %.2f ps from PPS_TB",
+             name, d, code, seen_ns, (seen_ns - defined_ns) * 1000.0,
+             (seen_ns - lead_ns) * 1000.0, (ofs_ns - seen_ns) * 1000.0);
+    if (in_window) begin
+      tt_captures_in++;
+      if (tt_abs(seen_ns - defined_ns) > tt_capture_worst_in) begin
+        tt_capture_worst_in = tt_abs(seen_ns - defined_ns);
+      end
+    end else begin
+      tt_captures_out++;
+      if (tt_abs(seen_ns - defined_ns) > tt_capture_worst_out) begin
+        tt_capture_worst_out = tt_abs(seen_ns - defined_ns);
+      end
+    end
+    if (tt_abs(seen_ns - lead_ns) > tt_capture_worst_lead) begin
+      tt_capture_worst_lead = tt_abs(seen_ns - lead_ns);
+    end
+    if (tt_abs(seen_ns - defined_ns) > bound_ns) begin
+      tb_error($sformatf("%s: PPS_TB %.4f ns on edge %0d from the rate change is %.2f ps from its definition, %.2f ps allowed",
+                         name, seen_ns, d, (seen_ns - defined_ns) * 1000.0, bound_ns * 1000.0));
+    end
+    if (tt_abs(ofs_ns - defined_ns) > bound_ns) begin
+      tb_error($sformatf("%s: PPS_OFS %.4f ns on edge %0d from the rate change is %.2f ps from its definition, %.2f ps allowed",
+                         name, ofs_ns, d, (ofs_ns - defined_ns) * 1000.0, bound_ns * 1000.0));
+    end
+  endtask
+
+  // One RATE_HI write at edge w, so that R takes the new rate on edge
+  // w + 32, and one PPS pulse whose edge n lies d edges after that change
+  task automatic tt_rate_change_case(input int index, input int d, input longint rate,
+                                     input longint limit, input real phase);
+    string       name = $sformatf("rate change %0d", index);
+    longint      nominal = longint'(RATE_NOMINAL);
+    longint      w;
+    longint      n;
+    real         t_pulse;
+    int          code;
+    logic [31:0] data;
+    snap_t       s;
+
+    reg_read(REF_ACCEPT_CNT, data);
+    @(negedge clk);
+    w = longint'(core_cycles) + 40;
+    n = w + TT_RATE_EDGES + d;
+    t_pulse = (real'(n) - 1.0 + phase) * CORE_PERIOD_NS;
+    u_pps.pulse(t_pulse, 40.0);
+    code = mtsu_model_ref_code_at(t_pulse);
+    tt_write_at(R_RATE_HI, {20'h0, 12'(rate >>> 32)}, w);
+    tt_rate_edges.push_back(w + TT_RATE_EDGES);
+    mtsu_model_set_rate(real'(w + TT_RATE_EDGES) * CORE_PERIOD_NS,
+                        tt_clamp(rate, nominal, limit));
+    tt_wait_edge(n + 250);
+    tt_capture_check(name, n, t_pulse, code, int'(data));
+    reg_write(REF_CTRL, 32'h000C0000);
+    reg_write(REF_CTRL, 32'h000C0001);
+    tt_snapshot(name, s);
+  endtask
+
+  // Stamp errors of the kept frames by phase. Phase 0 runs at a constant
+  // rate, and its worst error, the tracker's own, is the floor. A stamp
+  // whose instant lies in the 28 edges before a change of R may add its
+  // fraction of a cycle times the change, and any other must stay at the
+  // floor.
+  task automatic tt_rate_stamp_check(input real last_ns);
+    mtsu_scoreboard sb = scoreboards[0];
+    int             phases = tt_phase_start.size();
+    int             count[$];
+    int             in_window[$];
+    int             beyond[$];
+    real            worst[$];
+    real            sum_sq[$];
+    longint         last_beyond[$];
+    real            floor_ns = 0.0;
+    int             failures = 0;
+
+    for (int k = 0; k < phases; k++) begin
+      count.push_back(0);
+      in_window.push_back(0);
+      beyond.push_back(0);
+      worst.push_back(0.0);
+      sum_sq.push_back(0.0);
+      last_beyond.push_back(-1);
+    end
+    foreach (sb.kept_wire_ns[i]) begin
+      if (sb.kept_status[i] != STAT_INVALID && sb.kept_wire_ns[i] < tt_phase_start[1] &&
+          tt_abs(sb.kept_error_ns[i]) > floor_ns) begin
+        floor_ns = tt_abs(sb.kept_error_ns[i]);
+      end
+    end
+
+    foreach (sb.kept_wire_ns[i]) begin
+      real    t = sb.kept_wire_ns[i];
+      real    err = sb.kept_error_ns[i];
+      longint n = longint'($floor(t / CORE_PERIOD_NS));
+      real    fraction = t / CORE_PERIOD_NS - real'(n);
+      longint c = tt_next_change(n);
+      real    lead = fraction * real'(mtsu_pps_model_rate(n + TT_LEAD_EDGES) -
+                                     mtsu_pps_model_rate(n)) * TT_RATE_UNIT_NS;
+      bit     near = c > n && c <= n + TT_LEAD_EDGES;
+      real    bound = floor_ns + TT_EXACT_NS + (near ? tt_abs(lead) : 0.0);
+      int     k = 0;
+
+      if (sb.kept_status[i] == STAT_INVALID || t > last_ns) begin
+        continue;
+      end
+      while (k + 1 < phases && t >= tt_phase_start[k + 1]) begin
+        k++;
+      end
+      count[k]++;
+      sum_sq[k] += err * err;
+      if (tt_abs(err) > worst[k]) begin
+        worst[k] = tt_abs(err);
+      end
+      if (near) begin
+        in_window[k]++;
+      end
+      if (k != 0 && tt_abs(err) > bound) begin
+        beyond[k]++;
+        last_beyond[k] = n - tt_phase_change[k];
+        failures++;
+        if (failures <= 20) begin
+          tb_error($sformatf("%s: stamp of the frame at %.3f ns (PCS lane %0d), %0d edges before the next rate change, is %.2f ps from its definition, %.2f ps allowed",
+                             tt_phase_name[k], t, sb.kept_lane[i], c >= 0 ? c - n : -1,
+                             err * 1000.0, bound * 1000.0));
+        end
+      end
+    end
+
+    // worst error by 1,000 edges from the change, for the changes alone
+    for (int k = 1; k < phases; k++) begin
+      real profile[20];
+      int  samples[20];
+
+      if (tt_phase_name[k].substr(0, 2) != "one") begin
+        continue;
+      end
+      foreach (profile[b]) begin
+        profile[b] = 0.0;
+        samples[b] = 0;
+      end
+      foreach (sb.kept_wire_ns[i]) begin
+        longint n = longint'($floor(sb.kept_wire_ns[i] / CORE_PERIOD_NS));
+        longint b = (n - tt_phase_change[k] + 1000) / 1000;
+
+        if (sb.kept_status[i] != STAT_INVALID && n >= tt_phase_change[k] - 1000 && b < 20 &&
+            (k + 1 == phases || sb.kept_wire_ns[i] < tt_phase_start[k + 1])) begin
+          samples[b]++;
+          if (tt_abs(sb.kept_error_ns[i]) > profile[b]) begin
+            profile[b] = tt_abs(sb.kept_error_ns[i]);
+          end
+        end
+      end
+      foreach (profile[b]) begin
+        if (samples[b] != 0) begin
+          $display("%s: worst stamp error %.2f ps over %0d instants %0d to %0d edges after the change",
+                   tt_phase_name[k], profile[b] * 1000.0, samples[b], 1000 * b - 1000,
+                   1000 * b - 1);
+        end
+      end
+    end
+
+    for (int k = 0; k < phases; k++) begin
+      $display("stamps %s: %0d (%0d in the 28 edges before a change), rms %.2f ps, worst %.2f ps, %0d beyond their bound, the last of them %0d edges after the first change",
+               tt_phase_name[k], count[k], in_window[k],
+               count[k] != 0 ? 1000.0 * $sqrt(sum_sq[k] / count[k]) : 0.0, 1000.0 * worst[k],
+               beyond[k], last_beyond[k]);
+      if (count[k] < 500) begin
+        tb_error($sformatf("%s: %0d stamps, too few to judge", tt_phase_name[k], count[k]));
+      end
+    end
+    $display("stamp floor %.2f ps, %0d stamps beyond their bound", floor_ns * 1000.0, failures);
+  endtask
+
+  // One write alone that changes the applied rate to the clamp of rate,
+  // followed by traffic for two marker intervals. Each phase starts 2 us
+  // before its first change, so that it takes the frames in flight.
+  task automatic tt_rate_change_alone(input string name, input logic [15:0] addr,
+                                      input logic [31:0] data, input longint rate,
+                                      input longint limit);
+    longint w;
+    real    start_ns;
+    snap_t  s;
+
+    @(negedge clk);
+    w = longint'(core_cycles) + 4;
+    tt_write_at(addr, data, w);
+    tt_rate_edges.push_back(w + TT_RATE_EDGES);
+    mtsu_model_set_rate(real'(w + TT_RATE_EDGES) * CORE_PERIOD_NS,
+                        tt_clamp(rate, longint'(RATE_NOMINAL), limit));
+    start_ns = real'(w + TT_RATE_EDGES) * CORE_PERIOD_NS;
+    tt_phase_start.push_back(start_ns - 2_000.0);
+    tt_phase_change.push_back(w + TT_RATE_EDGES);
+    tt_phase_name.push_back(name);
+    #(2.0 * interval_ns() + 4_000.0);
+    tt_snapshot(name, s);
+  endtask
+
+  // Back-to-back frames with ideal lane clocks. After a stretch at the
+  // nominal rate, one change alone by the reset limit, one alone to the
+  // largest limit, then RATE swinging between the two clamps of the largest
+  // limit 360 edges apart, each change with a PPS pulse from 3 edges before
+  // its 28 edges to 2 edges after them.
+  task automatic test_rate_change_stamps();
+    longint nominal = longint'(RATE_NOMINAL);
+    longint largest = 64'hFFFF_FFFF;
+    longint reset_limit = 64'h0B65_C6D6;
+    longint fast = nominal + (64'sd1 <<< 33);
+    real    last_ns;
+    int     index = 0;
+    longint w;
+
+    set_ready(READY_ALWAYS);
+    mtsu_model_ref_init(seed);
+    bring_up();
+    tod_monitor_on = 1'b0;
+    tt_anchor("rate change");
+    traffic(0, 1, 64, 64, 0, 0);
+    settle();
+    scoreboards[0].keep_stamps = 1'b1;
+    tt_phase_start.push_back(0.0);
+    tt_phase_change.push_back(0);
+    tt_phase_name.push_back("at the nominal rate");
+
+    // captures against the reference
+    reg_write(REF_PPS_MIN_WIDTH, 32'd20);
+    reg_write(REF_PPS_GUARD, 32'd64);
+    reg_write(REF_CTRL, 32'h000C0001);
+    #10_000.0;
+
+    // changes alone, up by the reset limit, then up to the largest limit
+    tt_rate_change_alone("one change at the reset limit", R_RATE_HI,
+                         {20'h0, 12'(fast >>> 32)}, fast, reset_limit);
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(largest));
+    tt_rate_change_alone("one change to the largest limit", R_RATE_LIMIT, 32'(largest), fast,
+                         largest);
+
+    // a change of R every 360 edges
+    for (int d = -TT_LEAD_EDGES - 3; d <= 2; d++) begin
+      longint rate = nominal + ((index % 2 == 0) ? -(64'sd1 <<< 33) : (64'sd1 <<< 33));
+
+      tt_rate_change_case(index, d, rate, largest, 0.05 + 0.3 * real'(index % 3));
+      if (index == 0) begin
+        tt_phase_start.push_back(real'(tt_rate_edges[$]) * CORE_PERIOD_NS - 2_000.0);
+        tt_phase_change.push_back(tt_rate_edges[$]);
+        tt_phase_name.push_back("swinging at the largest limit");
+      end
+      index++;
+    end
+    #2_000.0;
+    last_ns = $realtime - 2_000.0;
+
+    drain(50000.0);
+    tt_rate_stamp_check(last_ns);
+    $display("captures: %0d in the 28 edges, worst %.2f ps from the definition, %0d outside them, worst %.2f ps, worst %.2f ps from the scale of R(n + 28)",
+             tt_captures_in, tt_capture_worst_in * 1000.0, tt_captures_out,
+             tt_capture_worst_out * 1000.0, tt_capture_worst_lead * 1000.0);
+
+    // nominal rate and reset limit for the closing snapshot
+    @(negedge clk);
+    w = longint'(core_cycles) + 4;
+    tt_write_at(R_RATE_HI, {20'h0, 12'(nominal >>> 32)}, w);
+    mtsu_model_set_rate(real'(w + TT_RATE_EDGES) * CORE_PERIOD_NS, nominal);
+    repeat (100) @(posedge clk);
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(reset_limit));
+    reg_write(R_RATE_LIMIT, 32'(reset_limit));
+    repeat (100) @(posedge clk);
+    check_start = 1'b0;
+    anchor_tod();
+    tod_monitor_on = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1160,6 +1516,7 @@
       "pps_rate_limit":    test_pps_rate_limit();
       "servo_stale_holdover": test_servo_stale_holdover();
       "rate_write_edge":   test_rate_write_edge();
+      "rate_change_stamps": test_rate_change_stamps();
       default:             found = 1'b0;
     endcase
   endtask
