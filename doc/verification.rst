@@ -199,7 +199,10 @@ The time of day and the time base start from zero and begin to advance
 within 32 core cycles of the core reset release, so the model takes no start
 cycle from the design. The time of day is anchored by a snapshot read. Between core edges the scale
 is linear, so the time of day at instant t in the anchor's epoch is the
-anchored value plus (t - t_anchor) x rate / core period. Each commanded step
+anchored value plus (t - t_anchor) x rate / core period. A test that changes
+the applied rate gives the model the instant of the edge on which R(n) takes
+the new value, and the scale is then linear between those instants, so the
+wire time of every frame is taken at the rate of its own instant. Each commanded step
 adds its signed amount to the offset of the following epoch, and a change of
 latency or asymmetry adds a zero step. The expected stamp of a frame in epoch
 e is its wire time on the scale of epoch e, less the latency and asymmetry
@@ -466,6 +469,17 @@ rate_write_edge         RATE_HI, NOMINAL_HI and RATE_LIMIT writes that each chan
                         snapshot                                                         which its write takes effect,
                                                                                          snapshot equal to the model bit
                                                                                          for bit
+rate_change_stamps      Back-to-back 64-byte frames on one port, ideal lane clocks at    Every PPS_TB and PPS_OFS within
+                        +100 ppm. After 10 us at the nominal rate, RATE raised by the    1 ps of C = E(n) - f(c) x R(n),
+                        reset limit and then RATE_LIMIT raised to the largest value,     and within 1 ps plus f(c) times
+                        each alone for two marker intervals. Then RATE swings between    the change when n lies in the 28
+                        the two clamps of the largest limit 34 times, 360 edges apart,   edges before R changes. Every
+                        with one PPS pulse per change on edge n, from 31 edges before    valid stamp within the worst
+                        the change of R to 2 edges after it                              error of the nominal stretch
+                                                                                         plus 1 ps, and plus its fraction
+                                                                                         of a cycle times the change in
+                                                                                         those 28 edges. Worst error per
+                                                                                         1,000 edges after each change
 ======================= ================================================================ ==================================
 
 4.1 Reference capture tests
@@ -679,7 +693,34 @@ frame_fcs              Every length from 1 to 256 bytes with a correct FCS and w
 4.5 Known failures
 ------------------
 
-``dv/tests/known_failures.txt`` lists no top-level test at present.
+``dv/tests/known_failures.txt`` lists one top-level test,
+``rate_change_stamps``, which fails in both simulators on the design. The
+following table gives its figures, which are equal in the two simulators.
+The floor is the worst stamp error over 1,402 stamps of the nominal stretch
+(rms 3.97 ps), which is the tracker's own error with ideal lane clocks, and
+f is the fraction of a core cycle at which the instant lies.
+
+================================= ============================== ==============================
+Case                              Seen                           Allowed (section 7.1)
+================================= ============================== ==============================
+Stamps, one change by the reset   up to 70.6 ps, 1,191 of 4,727  12.1 ps floor, plus f x 0.17 ps
+limit (0.17 ps per cycle)         stamps beyond the floor, the   in the 28 edges before the
+                                  last 4,029 edges after it      change
+Stamps, one change to the         up to 1,273 ps for the first   12.1 ps floor, plus f x 3.7 ps
+largest limit (3.7 ps per cycle)  2,000 edges, then 18 to 24 ps  in the 28 edges before the
+                                  up to 17,000 edges, the end    change
+                                  of the phase. 2,102 of 4,738
+                                  stamps beyond the floor
+Stamps, 34 changes of 7.8 ps per  up to 2,972 ps, 3,623 of       12.1 ps floor, plus f x 7.8 ps
+cycle 360 edges apart             3,757 stamps beyond the floor  in the 28 edges before a change
+Captures, pulse on edge n with R  PPS_TB and PPS_OFS 5.08 ps     1 ps (definition exact)
+changing 30 or 29 edges later     and 2.74 ps off, that is f(c)
+                                  times the change
+Captures, pulse in the 28 edges   28 of 28 within f(c) times     1 ps plus f(c) times the
+before the change                 the change (worst 7.43 ps)     change
+Captures, pulse 31 edges before   exact (0.01 ps)                1 ps
+or 0 to 2 edges after the change
+================================= ============================== ==============================
 
 5. Cover points
 ===============

@@ -100,9 +100,9 @@ size or unit by unit, so the reduced build (1 port, deskew depth 16) and the
 thirteen units alone are the layouts of record, and the default build is
 synthesized and timed only. Release 1.0 is not named yet, because the
 eight-core `.ci/run` has not yet passed whole on the revision that carries
-every fix (see the CI row). Every other check of the release passes on it,
-and no known issue below is a data corruption, a wrong time on an output or
-a hang.
+every fix (see the CI row). Every other check of the release passes on it.
+No known issue below is a data corruption or a hang, and only the stamp and
+capture errors after a rate change are a wrong time on an output.
 
 ## Known issues
 
@@ -112,7 +112,7 @@ Each line gives an issue and its reason.
 - The equivalence check of the whole default build was undecided after 1,500 s, on an earlier revision, and was not run again. The reduced build and the units are checked instead.
 - `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38). A real macro's abstract must be checked for the same fault.
 - The frame output proof is bounded, after two attempts at an unbounded one: at 23 cycles from reset with every input free, and at 24 cycles with decoder words in the first 8 cycles only, because every input free to 24 cycles took 363 s of solver time under load. k-induction fails its step from an unreachable state, because the content of the frame stores (write queue, buffer, end records, descriptors, output FIFO) has no invariants yet, and the prover reads no word of a memory (formal proofs, section 5). The proof cuts the CRC result to a free input, so the CRC itself is checked by simulation only.
-- The stamp calculator and the reference capture interpolate with the applied rate 28 edges before the time base takes it, so for 28 edges after a rate change a stamp or captured instant can move by up to 7.8 ps at the largest rate limit (interface specification, section 7.1). No test measures this interval.
+- `rate_change_stamps` fails in both simulators. After a change of the applied rate, valid stamps are up to 2.97 ns from their definition at the largest rate limit and up to 71 ps at the reset limit, for frames in flight across the change and for thousands of edges after it, where the interface specification (section 7.1) allows 7.8 ps and 0.35 ps in the 28 edges before the change alone. A captured PPS instant already takes the new rate 30 edges before the time base does, 2 edges earlier than specified (verification, section 4.5).
 - `pps_rate_limit` places each rate change on the edge that a snapshot of the time base shows, and only `rate_write_edge` checks the 32-edge latency of a rate write itself. The specification does not say when APPLIED_LO and APPLIED_HI show a new rate relative to the time of day.
 - The scoreboard accepts a range for FRAME_ERR_CNT in the tests with read-side parity errors, which the specification now fixes (register map, section 5.4). In `parity_frame` every affected stamp is invalid, so the stamp-fit part of the pairing rule for frames altered by buffer parity is not exercised there.
 - `fcs_positions` maps start positions to decoder word slots by the design document's rule that PCS lane k sits at slot k mod 4, which the interface specification does not state.
