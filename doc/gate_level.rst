@@ -117,8 +117,8 @@ case, without a shortened traffic phase.
 ============ ==== ====== ===================== =============== ============== ========
 Test         Seed Result Frames, port 0 and 1  Same as RTL run Cycles checked Run time
 ============ ==== ====== ===================== =============== ============== ========
-throughput   6    pass   7,026 and 7,024       yes             43,243         188 s
-end_to_end   3    pass   1,237 and 1,234       yes             63,368         274 s
+throughput   6    pass   7,026 and 7,024       yes             43,243         241 s
+end_to_end   3    pass   1,237 and 1,234       yes             63,368         841 s
 ============ ==== ====== ===================== =============== ============== ========
 
 Both runs start from unknown flops (all 512 TDATA bits are unknown at the

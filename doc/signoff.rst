@@ -178,7 +178,7 @@ Router DRC violations           0 (14,801 after the first round)
 Ports with both delays          817 of 817 (11 clock or false-path inputs)
 WC setup / hold (ps)            +208.1 / +31.2, total negative slack 0
 BC setup / hold (ps)            +517.9 / +8.1, total negative slack 0
-Wall time                       9.2 min
+Wall time                       15.1 min
 =============================== ===============================================
 
 The reduced build meets every layout figure of sign-off on the platform's
@@ -282,19 +282,19 @@ slacks are the worst of each corner on the extracted layout.
 Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC setup/hold Wall
                                    (%)                        (ps)          (ps)          (min)
 ====================== =========== ====== ============= ===== ============= ============= =====
-``mtsu_lane_rx``       9,202       47.5   9196/9196     0     +550/+57      +722/+25      1.4
-``mtsu_marker_lock``   3,436       52.8   4025/4025     0     +357/+45      +617/+17      1.1
-``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      1.1
-``mtsu_deskew``        41,322 + 48 47.2   43996/43996   0     +427/+57      +637/+12      2.7
-``mtsu_pcs_decode``    7,167       49.6   7509/7509     0     +384/+58      +649/+25      1.3
-``mtsu_lane_tracker``  7,832       47.2   8809/8809     0     +344/+57      +639/+26      1.3
-``mtsu_stamp``         24,501      48.2   26336/26336   0     +325/+39      +672/+15      1.9
-``mtsu_tod``           16,577      47.7   17119/17119   0     +319/+50      +684/+22      1.7
-``mtsu_frame_out``     52,597 + 56 46.8   55348/55348   0     +362/+55      +602/+6       3.3
-``mtsu_frame_fcs``     6,750       47.4   6988/6988     0     +440/+63      +745/+30      1.3
-``mtsu_regs``          27,766      51.4   30959/30959   0     +176/+63      +514/+28      2.2
-``mtsu_ref_capture``   14,447 + 6  47.4   15512/15512   0     +275/+59      +633/+18      1.5
-``mtsu_servo``         11,180      49.0   12160/12160   0     +236/+55      +635/+24      1.9
+``mtsu_lane_rx``       9,202       47.5   9196/9196     0     +550/+57      +722/+25      1.1
+``mtsu_marker_lock``   3,436       52.8   4025/4025     0     +357/+45      +617/+17      1.4
+``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      1.0
+``mtsu_deskew``        41,322 + 48 47.2   43996/43996   0     +427/+57      +637/+12      5.4
+``mtsu_pcs_decode``    7,167       49.6   7509/7509     0     +384/+58      +649/+25      1.2
+``mtsu_lane_tracker``  7,832       47.2   8809/8809     0     +344/+57      +639/+26      1.1
+``mtsu_stamp``         24,501      48.2   26336/26336   0     +325/+39      +672/+15      1.4
+``mtsu_tod``           16,577      47.7   17119/17119   0     +319/+50      +684/+22      0.9
+``mtsu_frame_out``     52,597 + 56 46.8   55348/55348   0     +362/+55      +602/+6       1.7
+``mtsu_frame_fcs``     6,750       47.4   6988/6988     0     +440/+63      +745/+30      1.0
+``mtsu_regs``          27,766      51.4   30959/30959   0     +176/+63      +514/+28      1.6
+``mtsu_ref_capture``   14,447 + 6  47.4   15512/15512   0     +275/+59      +633/+18      1.2
+``mtsu_servo``         11,180      49.0   12160/12160   0     +236/+55      +635/+24      1.0
 ====================== =========== ====== ============= ===== ============= ============= =====
 
 Every unit routed with no DRC violation and met setup and hold at both
@@ -367,19 +367,19 @@ Netlist                    Cells        Wall (s)   Result
 ========================== ============ ========== ============================
 ``mtsu_build``, synthesis  363,357      1,500      undecided (budget), earlier
                                                    revision
-``mtsu_build``, reduced    251,422      197        equivalent
-``mtsu_lane_rx``           9,202        4          equivalent
-``mtsu_marker_lock``       3,436        2          equivalent
+``mtsu_build``, reduced    251,422      317        equivalent
+``mtsu_lane_rx``           9,202        6          equivalent
+``mtsu_marker_lock``       3,436        3          equivalent
 ``mtsu_marker_round``      57           2          equivalent
-``mtsu_deskew``            41,322       26         equivalent
-``mtsu_pcs_decode``        7,167        4          equivalent
-``mtsu_lane_tracker``      7,832        5          equivalent
-``mtsu_stamp``             24,501       23         equivalent
-``mtsu_tod``               16,577       12         equivalent
+``mtsu_deskew``            41,322       65         equivalent
+``mtsu_pcs_decode``        7,167        9          equivalent
+``mtsu_lane_tracker``      7,832        10         equivalent
+``mtsu_stamp``             24,501       49         equivalent
+``mtsu_tod``               16,577       13         equivalent
 ``mtsu_frame_out``         52,597       44         equivalent
 ``mtsu_frame_fcs``         6,750        7          equivalent
-``mtsu_regs``              27,766       20         equivalent
-``mtsu_ref_capture``       14,447       14         equivalent
+``mtsu_regs``              27,766       19         equivalent
+``mtsu_ref_capture``       14,447       11         equivalent
 ``mtsu_servo``             11,180       11         equivalent
 ========================== ============ ========== ============================
 

@@ -93,7 +93,7 @@ of the requirements. The full tables are in `doc/verification.rst`, `doc/coverag
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
 | Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 260,061 of 260,061 nets routed, 0 violations, WC setup +208 ps and hold +31 ps, BC setup +518 ps and hold +8 ps, 78 register-file macros | `make pnr` |
 | Layout of every unit alone, the frame check unit included, same settings | as above | 13 of 13 units routed with 0 violations and no negative slack at WC and BC; worst WC setup +176 ps (register block), worst hold +6 ps (frame output at BC) | `make pnr` |
-| Equivalence of the routed netlists | proved | reduced build (197 s) and all 13 units equivalent to their RTL | `make pnr` |
+| Equivalence of the routed netlists | proved | reduced build (317 s) and all 13 units equivalent to their RTL | `make pnr` |
 
 The requirements allow a block past 40,000 cells to be laid out at a reduced
 size or unit by unit, so the reduced build (1 port, deskew depth 16) and the
