@@ -141,7 +141,8 @@ by an error block, a decode error or a port fault, ``eof_perr`` a frame that
 any parity error touched, and ``eof_cancel`` a frame that ended before its
 first data byte. ``sof`` opens frame ``sof_num`` at its start block
 ``sof_blk``, whose data begin at the next block. A word carries at most one
-``eof`` and one ``sof``, and when it carries both the ``eof`` comes first.
+``eof`` and one ``sof``, and when it carries both the ``eof`` comes first or
+lies on the start block itself (a start inside a frame).
 The decoder holds ``in_ready`` low for a cycle to split a word that would
 need more.
 
@@ -1282,6 +1283,15 @@ full, and the partial last beat at the frame's end. The lanes of a word are
 taken from a copy padded with zeros to eight lanes by a three-bit index that
 wraps, so the select never passes the end of the word. Beats beyond the last
 byte are don't-care and are masked by ``tkeep``.
+
+The writer splits a word that carries both an ``eof`` and a ``sof`` by block
+index. Data blocks below ``eof_blk`` belong to the old frame and data blocks
+above ``sof_blk`` to the new one. The assertion ``a_word_order`` checks that
+no block can fall in both ranges. Either ``eof_blk`` is below ``sof_blk``, or
+the two are equal with ``eof_err`` set and ``eof_bytes`` zero. The second
+form is a start block that arrives while a frame is open, whose terminate
+was lost to bit errors or a lane slip. That start block ends the old frame
+with an error and carries no bytes of it, so the split stays exact.
 
 A word can complete two beats at a frame's end, but the frame buffer takes one
 write per cycle, so beats pass through a write queue of four entries. The end

@@ -625,9 +625,13 @@ module mtsu_frame_writer
   a_empty_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
     ending && (state_q == FR_OPEN) && !seg_cancel_q |-> len_out != '0);
+  // A start inside a frame ends that frame at the start block itself, so the
+  // end may share the start's block, with an error and no bytes.
   a_word_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && in.eof && in.sof |-> in.eof_blk < in.sof_blk);
+    in_valid && in.eof && in.sof |-> (in.eof_blk < in.sof_blk)
+                                     || ((in.eof_blk == in.sof_blk) && in.eof_err
+                                     && (in.eof_bytes == '0)));
   a_eof_block :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in.eof |-> !in.dv[in.eof_blk]);
 
