@@ -294,7 +294,8 @@ The proofs assume the following of the environment.
 * The writer of the dual-clock FIFO presents no word while ``wfull`` is high.
 * The decoder words at the frame output follow the decoder's rules: the
   terminate block carries no data flag, an eof shared with a sof lies in an
-  earlier block, a sof comes with an eof whenever a frame is open, and
+  earlier block or on the start block itself with ``eof_err`` set and no
+  bytes, a sof comes with an eof whenever a frame is open, and
   ``eof_cancel`` is set exactly on a frame without a data byte. Starts are
   numbered from zero after reset, and each start gets one stamp, in start
   order and never before its start. At most 64 stamps are owed at any time,

@@ -357,7 +357,8 @@ module mtsu_frame_out_props
   // frames that end before their first data byte
   assign legal_word = !in_valid
                    || ((!eof_in || !dv_in[eof_blk_in])
-                   && (!(eof_in && sof_in) || (eof_blk_in < sof_blk_in))
+                   && (!(eof_in && sof_in) || (eof_blk_in < sof_blk_in)
+                   || ((eof_blk_in == sof_blk_in) && eof_err_in && (eof_bytes_in == '0)))
                    && (!sof_in || eof_in || !open_q)
                    && (!eof_in || !open_q || (eof_cancel_in == (sum_end == '0))));
 
@@ -565,7 +566,11 @@ module mtsu_frame_out_props
     sof_blk_in    = 2'($urandom);
     if (eof_in) begin
       dv_in[eof_blk_in] = 1'b0;
-      if (sof_in && (eof_blk_in >= sof_blk_in)) begin
+      // a start inside a frame ends it at the start block, with an error
+      // and no bytes, and comes only with the rare error ends
+      if (sof_in && eof_err_in && (eof_blk_in == sof_blk_in)) begin
+        eof_bytes_in = '0;
+      end else if (sof_in && (eof_blk_in >= sof_blk_in)) begin
         sof_in = (eof_blk_in != 2'd3);
         sof_blk_in = eof_blk_in + 1'b1;
       end
