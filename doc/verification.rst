@@ -747,11 +747,6 @@ Run                            Failure
 fcs_random_p1_d64_s88          Valid stamps 7.3 ns early on frames whose bytes the slip of
                                the earliest PCS lane left whole, from the slip to the
                                lane's next marker
-fcs_random_p1_d64_s113         The frame writer's word order assertion fails 0.2 us after
-                               a slip of PCS lane 11
-fcs_random_p2_d64_s92          The frame writer's word order assertion fails on port 0
-                               2.6 us after a burst of 15 bit errors on physical lane 1,
-                               with 64-byte frames back to back
 rate_change_stamps_p1_d64_s88  Valid stamps up to 2.97 ns from their definition after a
                                change of the applied rate, and captures that take the new
                                rate 30 edges before the time base

@@ -120,5 +120,4 @@ Each line gives an issue and its reason.
 - The Gray-coded crossings and the storage paths of the lane FIFOs are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`.
 - The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
 - A whole-block slip of the earliest PCS lane moves the wire time of every round until the lane's next marker faults the port, and in that window frames whose bytes the slip leaves whole are delivered with valid stamps that are several ns early (7.3 ns in `fcs_random` at seed 88, 4 to 17 ns over the seeds tried). The depth check of each start looks at the start's own lane alone (Melfi-TSU Microarchitecture, section 4.6.3).
-- The frame writer's word order assertion fails after a PCS lane slip and after a burst of bit errors (`fcs_random` at seeds 113 and 92), although every delivered frame, flag and counter is correct.
 - Local parameters are not aligned in columns where the formatter's output differs from the house style.
