@@ -39,7 +39,9 @@ The target fails on any of the following:
 - a cover point of the verification plan with a covergroup bin that no
   passing top-level run hit, or with no bins in the data
 - a cover property in the RTL that no passing run hit
-- a run that wrote no coverage data (a failed build, a timeout or an abort)
+- a run that wrote no coverage data (a failed build, a timeout or an abort),
+  unless it is a known failure, whose abort writes none and which is never
+  counted
 - no passing unit run or no passing top-level run
 - a file of ``rtl/mtsu.f`` with no coverage points, unless it is excluded
   whole

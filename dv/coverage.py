@@ -360,7 +360,10 @@ def main():
     for name, tag, kind, _ in runs:
         dat = os.path.join(DATA, "data", name + ".dat")
         if not os.path.exists(dat) or os.path.getsize(dat) == 0:
-            errors.append("%s (%s, %s) wrote no coverage data" % (name, kind, tag))
+            # A known failure ends in an abort, which writes no data, and
+            # would not be counted anyway.
+            if tag != "KNOWN":
+                errors.append("%s (%s, %s) wrote no coverage data" % (name, kind, tag))
             continue
         every.append(dat)
         if tag == "PASS":

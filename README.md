@@ -113,7 +113,7 @@ Each line gives an issue and its reason.
 - The equivalence check of the whole default build was undecided after 1,500 s, on an earlier revision, and was not run again. The reduced build and the units are checked instead.
 - `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38). A real macro's abstract must be checked for the same fault.
 - The frame output proof is bounded, after two attempts at an unbounded one: at 23 cycles from reset with every input free, and at 24 cycles with decoder words in the first 8 cycles only, because every input free to 24 cycles took 363 s of solver time under load. k-induction fails its step from an unreachable state, because the content of the frame stores (write queue, buffer, end records, descriptors, output FIFO) has no invariants yet, and the prover reads no word of a memory (formal proofs, section 5). The proof cuts the CRC result to a free input, so the CRC itself is checked by simulation only.
-- `rate_change_stamps` fails in both simulators. After a change of the applied rate, valid stamps are up to 2.97 ns from their definition at the largest rate limit and up to 71 ps at the reset limit, for frames in flight across the change and for thousands of edges after it, where the interface specification (section 7.1) allows 7.8 ps and 0.35 ps in the 28 edges before the change alone. A captured PPS instant already takes the new rate 30 edges before the time base does, 2 edges earlier than specified (verification, section 4.5).
+- `rate_change_stamps` fails in both simulators. After a change of the applied rate, valid stamps are up to 2.97 ns from their definition at the largest rate limit and up to 71 ps at the reset limit, where the interface specification (section 7.1) allows 7.8 ps and 0.35 ps in the 28 edges before the change alone. Four causes were traced in the stamp and capture paths, none yet fixed. The deskew offsets were measured at the old rate and stay in force until the next complete marker round, so a stamp is off by its lane's offset in cycles times the change. A tag mapped after the change is extrapolated back with the new unit interval, so frames in flight across the change are off by their distance from it times the change. The position term k x 640 ps is a fixed count of time-base units and is not scaled by the applied rate, which leaves up to 27 ps at a steady rate at the largest limit. The reference capture samples the rate about 3 cycles after the pulse, so a captured instant takes the new rate 30 edges before the time base, 2 edges earlier than specified (verification, section 4.5). Exact stamps across rate changes need a stamp path that scales the offsets and position with the rate and corrects for recent changes.
 - `pps_rate_limit` places each rate change on the edge that a snapshot of the time base shows, and only `rate_write_edge` checks the 32-edge latency of a rate write itself.
 - `fcs_positions` maps start positions to decoder word slots by the design document's rule that PCS lane k sits at slot k mod 4, which the interface specification does not state.
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
