@@ -93,10 +93,10 @@ list only when the whole list ran, so after a partial run the report fails.
 
 The following table gives the figures of the coverage report over the
 Verilator runs of ``make test`` in a CI run from a clean clone with
-``.ci/run`` on eight cores (``make coverage-report``), on the revision with
-the frame check, over that run's data with the exclusion lines of the next
-commit. All 109 Verilator runs passed (23 unit runs and 86 top-level runs)
-and count. The files of the reference capture unit and
+``.ci/run`` on eight cores (``make coverage-report``), on revision f180efc.
+Of its 121 Verilator runs (24 unit and 97 top-level), the 119 that passed
+count. The two known failures (``fcs_random`` at seed 88 and
+``rate_change_stamps``) are not counted. The files of the reference capture unit and
 the servo are reported under Other, because the unit table of
 ``dv/coverage.py`` does not name them.
 
@@ -130,21 +130,21 @@ plan over the passing top-level runs.
 ============================ ===== =========
 Cover point                  Bins  Least hit
 ============================ ===== =========
-Start on each PCS lane       20    14,421
-Each terminate type          8     33,035
-Last beat of 1 to 32 bytes   32    8,148
-Start after terminate        1     150,506
-Start in a marker gap        1     426
+Start on each PCS lane       20    20,183
+Each terminate type          8     41,792
+Last beat of 1 to 32 bytes   32    10,256
+Start after terminate        1     194,599
+Start in a marker gap        1     714
 Cancelled frame              1     145
-Dropped frame                1     9,355
-Truncated frame              1     8,095
-Parity error on a frame      1     3
+Dropped frame                1     21,603
+Truncated frame              1     12,460
+Parity error on a frame      1     4
 Stamp in a new epoch         1     15
 Stamp across a rollover      1     1
 Degraded or invalid stamp    2     3,003
-FCS check results            4     8,095
-Port fault and realignment   1     10
-Gray jump counted            1     3
+FCS check results            4     12,460
+Port fault and realignment   1     25
+Gray jump counted            1     7
 Reference capture events     9     1
 Servo events                 5     1
 ============================ ===== =========

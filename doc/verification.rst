@@ -969,22 +969,22 @@ about 18 minutes, so on two cores the run is bound by its total CPU time,
 about 67 minutes, and not by that chain.
 
 The following table gives the wall time of ``.ci/run`` from a clean clone
-with an empty HOME on the revision with the frame check. Both runs were
-made on 2026-12-21 on one eight-core machine, the two-core run on cores 0
-and 1 while the layout and gate-level runs of ``make pnr`` and ``make gls``
-used the other cores.
+with an empty HOME on the revisions with the frame check. The runs were made
+on 2026-12-21 on one eight-core machine. The eight-core run had the machine
+to itself. The two-core run used cores 0 and 1 while the layout and
+gate-level runs of ``make pnr`` and ``make gls``, and simulations, used the
+other cores.
 
 ============ ==================== ============== =========================================
 Cores        Revision             Wall time      Outcome
 ============ ==================== ============== =========================================
-8            5aa94e5, one commit  21 min 12 s    every stage passed but the coverage
-             before the exclusion                report, which failed on exclusion lines
-             fix                                 that the RTL changes had moved, fixed in
-                                                 8d1fd8c; the report passes over the
-                                                 data of that run
-2            8d1fd8c              80 min 11 s    passed, 218 of 218 test runs, the test
-                                                 stage 4,461 s
+8            f180efc              20 min 14 s    passed, 238 of 238 test runs that are not
+                                                 known failures, test stage 1,056 s
+2            01fb11a, one         56 min 13 s    passed, 218 of 218 test runs, test stage
+             assertion earlier,                  3,113 s
+             23 unit and 86
+             top-level tests
 ============ ==================== ============== =========================================
 
-The test stage of the eight-core run took 1,903 s of CPU time for builds,
-3,028 s for Verilator runs and 1,912 s for simulator runs.
+The test stage of the eight-core run took 1,788 s of CPU time for builds,
+3,482 s for Verilator runs and 1,880 s for simulator runs.
