@@ -969,21 +969,19 @@ about 18 minutes, so on two cores the run is bound by its total CPU time,
 about 67 minutes, and not by that chain.
 
 The following table gives the wall time of ``.ci/run`` from a clean clone
-with an empty HOME on the revisions with the frame check. The runs were made
-on 2026-12-21 on one eight-core machine. The eight-core run had the machine
-to itself. The two-core run used cores 0 and 1 while the layout and
-gate-level runs of ``make pnr`` and ``make gls``, and simulations, used the
-other cores.
+with an empty HOME on revision f180efc, each run alone on one eight-core
+machine on 2026-12-21, the two-core run on cores 0 and 1 with the other
+cores idle. An earlier two-core run, on 01fb11a (one frame writer assertion
+earlier, 23 unit and 86 top-level tests), passed in 56 min 13 s beside the
+layout runs.
 
 ============ ==================== ============== =========================================
 Cores        Revision             Wall time      Outcome
 ============ ==================== ============== =========================================
 8            f180efc              20 min 14 s    passed, 238 of 238 test runs that are not
                                                  known failures, test stage 1,056 s
-2            01fb11a, one         56 min 13 s    passed, 218 of 218 test runs, test stage
-             assertion earlier,                  3,113 s
-             23 unit and 86
-             top-level tests
+2            f180efc              54 min 39 s    passed, 238 of 238 test runs that are not
+                                                 known failures, test stage 3,055 s
 ============ ==================== ============== =========================================
 
 The test stage of the eight-core run took 1,788 s of CPU time for builds,

@@ -88,7 +88,7 @@ of the requirements. The full tables are in `doc/verification.rst`, `doc/coverag
 | Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 98.6 % of lines (4,423 of 4,488) and 98.4 % of branches (5,087 of 5,169), all 17 cover points hit | `make coverage` |
 | Proofs | all proved | 8 of 8 pass (1 min 47 s as the CI stage on 8 cores): 5 unbounded (k-induction to depth 16 for the dual-clock FIFO); the frame output bounded at 23 cycles with every input free, and at 24 cycles with decoder words in the first 8, whose cover run reaches a full-buffer drop of the followed frame and the delivery of the frame behind it, with the frame check in place; its unbounded form not closed; the same properties pass in the simulator | `make formal` |
 | Mutants, one-line RTL faults | every one killed or proved equivalent | 39 killed of 40, 1 proved equivalent and waived (a reset value that is never read) | `make mutants` |
-| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | 8 cores (`taskset -c 0-7`, 2026-12-21, `f180efc`, machine otherwise idle): passed in 20 min 14 s; 2 cores (`taskset -c 0,1`, 2026-12-21, `01fb11a`, the same RTL with 23 unit and 86 top-level tests, beside the layout runs): passed in 56 min 13 s | `.ci/run` |
+| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | on `f180efc`, 2026-12-21: 8 cores (`taskset -c 0-7`, machine otherwise idle) passed in 20 min 14 s; 2 cores (`taskset -c 0,1`, the other cores idle) passed in 54 min 39 s | `.ci/run` |
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 404,241 cells, 114,572 um2 with 214 register files; setup +9 ps with ideal clocks (no endpoint below zero), +90 ps by the layout estimate, hold +11 ps; crossings timed and met (+1,432 ps setup, +31 ps hold); synthesized against the clocks less 100 ps of margin, reported against the plain clocks | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
 | Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 260,061 of 260,061 nets routed, 0 violations, WC setup +208 ps and hold +31 ps, BC setup +518 ps and hold +8 ps, 78 register-file macros | `make pnr` |
