@@ -947,14 +947,37 @@ static void flip_add(port_t *p, int phys, long long n)
   p->hit_count++;
 }
 
+/* A line bit of one physical lane a little ahead of its current word */
+static long long draw_line_bit(port_t *p, int phys)
+{
+  return (p->word[phys] + 16) * 64 + rng_range(&p->rng, 0, 64 * 1024);
+}
+
+/* Bit of line bit n within its PCS lane's stream, negative before the lane
+ * starts */
+static long long lane_bit(const port_t *p, int phys, long long n)
+{
+  int k = p->slot_pcs[phys][n % MTSU_MODEL_SLOTS];
+
+  return n / MTSU_MODEL_SLOTS - p->skew[k];
+}
+
+/* A line bit outside marker rounds and past the start of its PCS lane, so
+ * marker lock never sees it. */
+static int data_line_bit(const port_t *p, int phys, long long n)
+{
+  long long b = lane_bit(p, phys, n);
+
+  return b >= 0 && (b / BLOCK_BITS) % model_interval != 0;
+}
+
 void mtsu_model_bit_error(int port, int phys, int count)
 {
   port_t *p = port_of(port, __func__);
   int i;
 
   for (i = 0; i < count && p->flip_count[phys] < MAX_FLIPS; i++) {
-    long long n = (p->word[phys] + 16) * 64 + rng_range(&p->rng, 0, 64 * 1024);
-    flip_add(p, phys, n);
+    flip_add(p, phys, draw_line_bit(p, phys));
   }
 }
 
@@ -967,26 +990,12 @@ void mtsu_model_data_bit_error(int port, int phys, int count)
 
   for (i = 0; i < count && p->flip_count[phys] < MAX_FLIPS; i++) {
     long long n;
-    long long b;
-    int k;
 
     do {
-      n = (p->word[phys] + 16) * 64 + rng_range(&p->rng, 0, 64 * 1024);
-      k = p->slot_pcs[phys][n % MTSU_MODEL_SLOTS];
-      b = n / MTSU_MODEL_SLOTS - p->skew[k];
-    } while (b < 0 || b % BLOCK_BITS < 2 || (b / BLOCK_BITS) % model_interval == 0);
+      n = draw_line_bit(p, phys);
+    } while (!data_line_bit(p, phys, n) || lane_bit(p, phys, n) % BLOCK_BITS < 2);
     flip_add(p, phys, n);
   }
-}
-
-/* A line bit outside marker rounds and past the start of its PCS lane, so
- * marker lock never sees it. */
-static int data_line_bit(const port_t *p, int phys, long long n)
-{
-  int k = p->slot_pcs[phys][n % MTSU_MODEL_SLOTS];
-  long long b = n / MTSU_MODEL_SLOTS - p->skew[k];
-
-  return b >= 0 && (b / BLOCK_BITS) % model_interval != 0;
 }
 
 /* One sync-header bit, which turns its block into an error block. */
@@ -997,14 +1006,10 @@ void mtsu_model_header_error(int port, int phys, int count)
 
   for (i = 0; i < count && p->flip_count[phys] < MAX_FLIPS; i++) {
     long long n;
-    long long b;
-    int k;
 
     do {
-      n = (p->word[phys] + 16) * 64 + rng_range(&p->rng, 0, 64 * 1024);
-      k = p->slot_pcs[phys][n % MTSU_MODEL_SLOTS];
-      b = n / MTSU_MODEL_SLOTS - p->skew[k];
-    } while (!data_line_bit(p, phys, n) || b % BLOCK_BITS >= 2);
+      n = draw_line_bit(p, phys);
+    } while (!data_line_bit(p, phys, n) || lane_bit(p, phys, n) % BLOCK_BITS >= 2);
     flip_add(p, phys, n);
   }
 }
@@ -1022,7 +1027,7 @@ void mtsu_model_burst_error(int port, int phys, int bits)
     return;
   }
   do {
-    n = (p->word[phys] + 16) * 64 + rng_range(&p->rng, 0, 64 * 1024);
+    n = draw_line_bit(p, phys);
     clear = 1;
     for (i = 0; i < bits; i++) {
       clear &= data_line_bit(p, phys, n + i);
