@@ -714,6 +714,13 @@ module tb;
     eff_max = (value < 64) ? 64 : value;
   endtask
 
+  // room in the block queue
+  task automatic wait_block_room();
+    while (blk_q.size() > 64) begin
+      @(posedge clk);
+    end
+  endtask
+
   task automatic wait_blocks_sent();
     while (blk_q.size() != 0) begin
       @(posedge clk);
@@ -840,9 +847,7 @@ module tb;
       if (n == frames / 2) begin
         ready_mode = RDY_STALLS;
       end
-      while (blk_q.size() > 64) begin
-        @(posedge clk);
-      end
+      wait_block_room();
     end
     wait_blocks_sent();
     ready_mode = RDY_ALWAYS;
@@ -861,9 +866,7 @@ module tb;
       // average gap of 12 bytes plus the preamble, rounded to blocks
       idle = (len == 64) ? (n % 2) : (((n % 8) < 5) ? 1 : 0);
       queue_frame(f, idle);
-      while (blk_q.size() > 64) begin
-        @(posedge clk);
-      end
+      wait_block_room();
     end
     wait_blocks_sent();
     finish_scenario(name, no_drops, 0, 0);
@@ -883,9 +886,7 @@ module tb;
         spoil_fcs(f);
       end
       queue_frame(f, len % 4);
-      while (blk_q.size() > 64) begin
-        @(posedge clk);
-      end
+      wait_block_room();
     end
     wait_blocks_sent();
     finish_scenario("fcs sweep", 1'b1, 0, 0);
@@ -903,9 +904,7 @@ module tb;
         frame_c f;
         f = new_frame(len, 1'b0, 1'b0, 1'b0);
         queue_frame(f, len % 2);
-        while (blk_q.size() > 64) begin
-          @(posedge clk);
-        end
+        wait_block_room();
       end
       wait_blocks_sent();
       repeat (20) @(posedge clk);
@@ -928,9 +927,7 @@ module tb;
       f = new_frame(0, 1'b1, 1'b0, 1'b0);
       f.stamp_delay = (n % 2 == 0) ? 1 : LATE_STAMP;
       queue_frame(f, 0);
-      while (blk_q.size() > 64) begin
-        @(posedge clk);
-      end
+      wait_block_room();
     end
     wait_blocks_sent();
     finish_scenario("cancel behind a kept frame", 1'b1, 0, 0);
@@ -951,9 +948,7 @@ module tb;
       f = new_frame($urandom_range(32, 1), 1'b0, 1'b0, 1'b0);
       f.stamp_delay = ($urandom_range(1, 0) == 1) ? 1 : LATE_STAMP;
       queue_frame(f, 0);
-      while (blk_q.size() > 64) begin
-        @(posedge clk);
-      end
+      wait_block_room();
     end
     wait_blocks_sent();
     ready_mode = RDY_ALWAYS;
