@@ -69,7 +69,9 @@ The synthesis, layout, equivalence and gate-level figures were measured on
 the RTL of revision `01fb11a`, which later commits change only in one
 assertion of the frame writer, outside what synthesis reads. The test,
 coverage, proof and mutant figures come from the eight-core `.ci/run` of
-revision `f180efc`, which later commits change only in documents. Each row names the make target that produced it. Targets are those
+revision `f180efc`. Later commits change documents and fold repeated code
+in the model's error injectors and the frame output unit test, after which
+the affected runs print the same lines in the four-state simulator. Each row names the make target that produced it. Targets are those
 of the requirements. The full tables are in `doc/verification.rst`, `doc/coverage.rst`, `doc/formal.rst`,
 `doc/mutants.rst`, `doc/gate_level.rst`, `doc/signoff.rst` and
 `tools/README.rst`.
