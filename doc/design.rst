@@ -248,6 +248,62 @@ Port                Direction Meaning
 ``evt``             out       ``servo_evt_t``: update and its kind, events
 =================== ========= =====================================================
 
+3.11 Rate history to ports and reference capture
+------------------------------------------------
+
+``mtsu_rate_hist`` keeps the nominal time N and the recent changes of the
+applied rate, from which the stamp calculator and the reference capture map
+an instant to the time base with the rate of the interval that holds it. N
+starts at zero after the core reset and advances by ``RATE_NOMINAL`` on
+every core edge. It is never stepped and never follows the rate, so a span
+of N is a count of core cycles times the nominal period. The trackers fit
+lane edges to N in place of the time base, and every duration that the
+stamp calculator forms from their estimates (deskew offsets, the position
+term, bit offsets) is therefore a count of cycles.
+
+``nom`` carries N with the timing of ``tod``. The value visible in the
+cycle in which ``tod`` shows the time at edge n is N(n), so a tracker that
+samples both in one cycle pairs N(n) with E(n). ``rate_tb`` carries R(n),
+the advance from edge n to edge n + 1, with the same timing. ``hist`` (``rate_hist_t``)
+is a coherent set for one edge n, published a fixed number of cycles after
+``tod`` showed that edge. The following table lists the unit's ports.
+
+=============== ========= ====================================================
+Port            Direction Meaning
+=============== ========= ====================================================
+``tod``         in        Time-of-day bus
+``rate``        in        Applied rate word from the time-of-day counter
+``nom``         out       Nominal time N, 48 integer and 16 fraction bits
+``rate_tb``     out       R(n) in the cycle in which ``tod`` shows edge n
+``hist``        out       History set (``rate_hist_t``)
+=============== ========= ====================================================
+
+The following table lists the fields of ``hist``, where a
+change lies at edge b when R(b − 1) differs from R(b), and ρ(R) is R over
+``RATE_NOMINAL`` with ``RHO_FRAC_W`` fraction bits, truncated.
+
+========================== ==========================================================
+Field                      Value for edge n
+========================== ==========================================================
+``tod``                    Time of day, time base E(n) and epoch at edge n
+``rate``                   R(n), the advance from edge n to edge n + 1
+``nom``                    N(n), low ``OFS_W`` bits
+``rho``                    ρ(R(n − 1)), the rate of the interval that ends at edge n
+``seg[i]``                 Change i, newest first (i = 0 to ``RATE_SEGS`` − 1), at
+                           edge b ≤ n: ``nom`` = N(b), ``tb`` = E(b) (low ``OFS_W``
+                           bits) and ``rho`` = ρ(R(b − 1))
+``seg[i].valid``           Change i exists and N(n) − N(b) < 2^(``AGE_WIN_W`` + 16)
+``horizon``                N(b) of the newest change that is not held in ``seg``
+``horizon_valid``          That change exists and lies within the window as above
+========================== ==========================================================
+
+For an instant X on the N scale with 0 ≤ N(n) − X < 2^(``AGE_WIN_W`` + 16),
+the time base is E(X) = E(b) − (N(b) − X) × ρ_b, where b is the oldest held
+change with N(b) > X, or E(n) − (N(n) − X) × ``rho`` when no held change
+lies after X. When ``horizon_valid`` is set and the horizon lies after X, a
+change that the history no longer holds lies between X and edge n, and the
+instant cannot be mapped.
+
 4. Units
 ========
 

@@ -268,13 +268,12 @@ segments to meet the core clock, and publishes the time 16 cycles after
 the last add so that the PPS output sees every tick before its edge
 (section 7.4.1).
 
-The stamp calculator and the reference capture scale the time between two
-edges with the applied rate as it leaves the clamp, which is 28 edges ahead
-of the rate that the time base advances by. For 28 edges after a change of
-the applied rate, a stamp (section 7.5) or a captured instant (section 8.1)
-can therefore differ from its definition by the fraction of a cycle times
-the change of rate, at most 7.8 ps at the largest rate limit and 0.35 ps at
-the reset limit. Outside those edges the definitions hold exactly.
+The stamp calculator and the reference capture map an instant to the time
+base with the rate of the edge interval that holds it, R(n) for an instant
+between edges n and n + 1, so stamps (section 7.5) and captured instants
+(section 8.1) keep their definitions across every change of the applied
+rate. They keep a history of the last four changes for this, which bounds
+the stamps they can convert (section 7.6).
 
 APPLIED_LO and APPLIED_HI show the applied rate ahead of the time base. A
 read of APPLIED_LO whose register is sampled in the cycle after edge n
@@ -405,20 +404,27 @@ step is never replaced. The following cases follow from these rules.
 The wire time of bit j of the lane word sampled by a lane clock rising edge
 at instant t is t + j x UI, where UI is that lane's clock period divided by
 64. A round is the set of 20 blocks, one per PCS lane, that stand at the same
-position in each lane's block sequence. For a frame whose start block is
-carried by PCS lane k in round r, the wire time is
+position in each lane's block sequence. Positions are counted on the wire
+from the lane's last alignment marker: the block whose first sync-header bit
+crosses i x 330 UI after that of the marker (66 bits of a lane that shares
+its physical lane with four others) holds the marker's position plus
+i. A lane that slips by whole blocks without losing block lock therefore
+keeps the wire times of its positions, and only their content moves, until
+its next marker faults the port (section 4.3). For a frame whose start block
+is carried by PCS lane k in round r, the wire time is
 
-  W(r) + k x 640 ps
+  W(r) + k x 0.368 T
 
 where W(r) is the earliest wire time of the first sync-header bit of any of
-the 20 blocks of round r. The second term places the start at its position
-in the aggregate stream, so stamps rise with frame order.
+the 20 blocks of round r and T the nominal core clock period (k x 640 ps at
+575 MHz). The second term places the start at its position in the aggregate
+stream, so stamps rise with frame order.
 
 The stamp is that wire time expressed on the time-of-day scale of the epoch
 it carries, less the port's latency register and less its asymmetry
 register (both signed nanoseconds with 16 fraction bits). Between core edges
 the scale is interpolated linearly, so an instant t between edges n and n+1
-maps to ToD(n) + (t - t_n) / (t_n+1 - t_n) x rate. The epoch is the one in
+maps to ToD(n) + (t - t_n) / (t_n+1 - t_n) x R(n). The epoch is the one in
 force when the block converts the stamp, which is after the frame's start
 crossed the PMA, so a step between the two gives a stamp correct in the new
 epoch.
@@ -439,6 +445,13 @@ invalid    The port has no valid set of deskew offsets (none measured since
 invalid    A parity error touched the start block, or the deskew offset of
            the lane disagrees with the ring depths by more than the coarse
            check tolerance.
+invalid    The wire time of the start (section 7.5) lies after the edge
+           whose time of day converts the stamp, or 4,710.4 core cycles
+           (2^13 ns at the nominal period) or more before it.
+invalid    More than four changes of the applied rate lie between the wire
+           time of the start and that edge. A change lies at edge b when
+           R(b - 1) differs from R(b), and it counts when edge b is at or
+           before the converting edge and the wire time lies before edge b.
 degraded   The lane's tracker or the offset set is degraded (fit poor or
            still settling).
 valid      Otherwise.
@@ -481,10 +494,11 @@ or after the PPS edge. A single-edge synchronizer can be a full core cycle
 wrong for a pulse near a clock edge, which the selection avoids for every
 pulse phase. The captured instant of the pulse on the time base is
 
-  C = E(n) - f(c) x R(n)
+  C = E(n) - f(c) x R(n - 1)
 
 where c is the code, f(c) the calibration table entry (a fraction of a core
-period with 16 fraction bits) and R(n) the applied rate word. The captured
+period with 16 fraction bits) and R(n - 1) the applied rate word of the
+advance from edge n - 1 to edge n, the interval that holds the pulse. The captured
 time of day is ToD(m) - (E(m) - C), using the triple and epoch of the cycle
 m in which the block converts it, so a step between the pulse and the
 conversion gives a time of day correct in the new epoch.

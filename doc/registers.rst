@@ -152,8 +152,9 @@ Offset Name              Access Reset        Fields
        (l = 0 to 3)                          5s+4:5s, at 0x030 + 4l
 0x040  SKEW_j            RO     live         skew of PCS lane 4j + m in blocks at bits 8m+7:8m,
        (j = 0 to 4)                          at 0x040 + 4j
-0x080  OFFSET_k          RO     live         31:0 deskew offset of PCS lane k (ns, 16 fraction
-       (k = 0 to 19)                         bits), at 0x080 + 4k
+0x080  OFFSET_k          RO     live         31:0 deskew offset of PCS lane k (core cycles
+       (k = 0 to 19)                         times the nominal period, ns with 16 fraction
+                                             bits), at 0x080 + 4k
 0x100  HDR_ERR_i         RO     0x00000000   15:0 sync-header errors of slot i, at 0x100 + 4i
 0x180  MISMATCH_i        RO     0x00000000   marker mismatches of slot i, at 0x180 + 4i
 0x200  GRAY_JUMP_l       RO     0x00000000   Gray jumps of the tracker of lane l, at 0x200 + 4l

@@ -256,6 +256,35 @@ package mtsu_pkg;
     logic [NS_W-1:0]    ns;
   } step_t;
 
+  // ==========================================================================
+  // Rate history
+  // ==========================================================================
+
+  // Nominal time advances by RATE_NOMINAL on every core edge and is never
+  // stepped, so a span of it counts core cycles whatever the applied rate.
+  localparam int RHO_W      = 32;
+  localparam int RHO_FRAC_W = 28;
+  localparam int RATE_SEGS  = 4;
+  localparam int AGE_WIN_W  = 13;
+
+  // one change of the applied rate, low bits of both scales at its edge
+  typedef struct packed {
+    logic              valid;
+    logic [OFS_W-1:0]  nom;
+    logic [OFS_W-1:0]  tb;
+    logic [RHO_W-1:0]  rho;
+  } rate_seg_t;
+
+  typedef struct packed {
+    tod_t                      tod;
+    logic [RATE_W-1:0]         rate;
+    logic [OFS_W-1:0]          nom;
+    logic [RHO_W-1:0]          rho;
+    rate_seg_t [RATE_SEGS-1:0] seg;
+    logic                      horizon_valid;
+    logic [OFS_W-1:0]          horizon;
+  } rate_hist_t;
+
   typedef struct packed {
     logic [TB_W-1:0]    t_last;
     logic [CYCLE_W-1:0] c_last;
