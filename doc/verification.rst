@@ -389,11 +389,22 @@ fault_after_start       Lane loss from the round after a start block, three time
 buffer_full             TREADY held low for 20 us with long frames, or with 64-byte      DROP_CNT equals missing frames
                         frames (descriptor queue)
 max_len                 MAX_LEN of 200 bytes, frames up to 400 bytes                     trunc and err, TRUNC_CNT
-parity_deskew           Parity errors in a deskew bank                                   PERR_CNT, err on touched frames
-parity_frame            Parity errors in the frame buffer while TREADY is low, one row   PERR_CNT, err on touched frames,
-                        before the stamps are usable and one after 65,536 settling       FRAME_ERR_CNT exact. After
-                        cycles (SETTLED), so that the altered frames carry valid or      settling, altered frames with
-                        degraded stamps and pair by their fit                            usable stamps, none invalid
+parity_deskew           Bit 9 of every entry in the deskew bank of physical lane 1 is    PERR_CNT within the lead bound,
+                        flipped at once under traffic. Each entry written and not yet    err on touched frames
+                        read then fails once on its read, and their number depends on
+                        the reader's timing. The model gives each PCS lane of the bank
+                        its lead on the latest PCS lane at the PMA in blocks, and
+                        PERR_CNT must lie between the sum of the leads rounded down less
+                        3 blocks each (at least 0) and the sum rounded up plus 5 blocks
+                        each
+parity_frame            Bit 3 of every frame buffer word is flipped while TREADY is low, PERR_CNT and FRAME_ERR_CNT exact,
+                        one row before the stamps are usable and one after 65,536        err on touched frames. After
+                        settling cycles (SETTLED), so that the altered frames carry      settling, altered frames with
+                        valid or degraded stamps. A buffer word is read once, so         usable stamps, none invalid, every
+                        PERR_CNT must equal the delivered beats that differ from the     frame paired by its stamp
+                        model's bytes. In the settled row every usable stamp must fit
+                        one model frame alone within 800 ps, and that frame must be the
+                        one that the bytes pick
 fcs_behind_good         Back-to-back 64-byte frames, TREADY low one cycle in four, with  One stamp per frame in order,
                         a frame cancelled (start then error block, or start then empty   RESYNC_CNT 0, DROP_CNT equals
                         terminate) directly behind a good one at line rate, during six   frames sent less delivered,
@@ -417,8 +428,8 @@ fcs_trunc               MAX_LEN of 128 bytes on two ports and of 64 bytes on one
                         wire time                                                        fcs
 fcs_fault               The fault_after_start stimulus. At least one frame cut by a      err, and fcs as the delivered
                         fault must be delivered                                          bytes give
-fcs_parity_frame        The parity_frame stimulus. No frame may carry fcs, because the   err without fcs, FCS_ERR_CNT 0
-                        bytes were good when they were stored
+fcs_parity_frame        The parity_frame stimulus and checks. No frame may carry fcs,    err without fcs, FCS_ERR_CNT 0,
+                        because the bytes were good when they were stored                PERR_CNT exact
 fcs_random              Every port at once, on fixed seeds, with its own MAX_LEN of 160  Every frame equal to its wire
                         to 1,024 bytes. Rounds of 1.5 to 5 us change at random the       frame with its stamp, or with
                         lengths (64 bytes back to back up to twice MAX_LEN, 65 to 70     the flags of its case. Missing

@@ -595,6 +595,28 @@ int mtsu_model_deepest_lane(int port)
   return best;
 }
 
+int mtsu_model_lane_phys(int port, int pcs_lane)
+{
+  return port_of(port, __func__)->pcs_phys[pcs_lane];
+}
+
+/* Blocks by which one PCS lane leads the latest PCS lane of its port at the
+ * PMA, in the round now being sent. */
+double mtsu_model_lane_lead(int port, int pcs_lane)
+{
+  const port_t *p = port_of(port, __func__);
+  long long r = p->next_round;
+  double latest = block_time(p, 0, r);
+  double own = block_time(p, pcs_lane, r);
+  int k;
+
+  for (k = 1; k < MTSU_MODEL_PCS; k++) {
+    double t = block_time(p, k, r);
+    latest = t > latest ? t : latest;
+  }
+  return (latest - own) / (block_time(p, pcs_lane, r + 1) - own);
+}
+
 /* ==========================================================================
  * Block encoding
  * ========================================================================== */

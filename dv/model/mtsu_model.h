@@ -73,6 +73,8 @@ double mtsu_model_round_time(int port, long long round);
 double mtsu_model_next_marker_time(int port, int pcs_lane, double t_ns);
 int    mtsu_model_earliest_phys(int port);
 int    mtsu_model_deepest_lane(int port);
+int    mtsu_model_lane_phys(int port, int pcs_lane);
+double mtsu_model_lane_lead(int port, int pcs_lane);
 
 /* ==========================================================================
  * Traffic

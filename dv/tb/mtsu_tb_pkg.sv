@@ -34,6 +34,8 @@ package mtsu_tb_pkg;
   import "DPI-C" function real mtsu_model_lane_time(input int port, input int phys);
   import "DPI-C" function int mtsu_model_earliest_phys(input int port);
   import "DPI-C" function int mtsu_model_deepest_lane(input int port);
+  import "DPI-C" function int mtsu_model_lane_phys(input int port, input int pcs_lane);
+  import "DPI-C" function real mtsu_model_lane_lead(input int port, input int pcs_lane);
   import "DPI-C" function void mtsu_model_traffic(input int port, input int enable,
                                                   input int min_len, input int max_len,
                                                   input int min_gap, input int max_gap);
@@ -250,6 +252,15 @@ package mtsu_tb_pkg;
     int  read_altered;
     int  read_altered_stamped;
 
+    // Every beat read with a parity error keeps its flipped bit, so the
+    // altered beats of delivered frames give the reads that PERR_CNT counts.
+    int  read_beats;
+
+    // Set, every usable stamp must fit exactly one model frame, and that
+    // frame must be the one that the bytes picked.
+    bit  pair_by_stamp;
+    int  stamp_paired;
+
     // A slip can change the length of the frames it alters, so a failing
     // frame of the right length may belong to an earlier frame. Cleared, a
     // failing frame with unknown bytes pairs with no frame, and the frames
@@ -317,6 +328,7 @@ package mtsu_tb_pkg;
       stale_check_ns = 1e18;
       stale_wire_ns = -1e18;
       keep_stamps = 0;
+      pair_by_stamp = 0;
     endfunction
 
     // prefix comparison of a delivered frame against model frame index
@@ -351,6 +363,50 @@ package mtsu_tb_pkg;
         end
       end
       return count;
+    endfunction
+
+    // beats of a delivered frame that differ from model frame index
+    function automatic int beats_altered(ref beat_t beats[$], input int index, input int len);
+      int want = mtsu_model_frame_len(port, index);
+      int n = (len < want) ? len : want;
+      int count = 0;
+
+      foreach (beats[i]) begin
+        bit differs = 0;
+
+        for (int q = 4 * i; q < 4 * i + 4 && 8 * q < n; q++) begin
+          longint unsigned e = longint'(mtsu_model_frame_qword(port, index, q));
+          logic [63:0] got = beats[i].tdata[64 * (q % 4) +: 64];
+
+          for (int b = 0; b < 8 && 8 * q + b < n; b++) begin
+            if (got[8 * b +: 8] !== e[8 * b +: 8]) begin
+              differs = 1;
+            end
+          end
+        end
+        count += differs;
+      end
+      return count;
+    endfunction
+
+    // Model frames from index from on whose wire time the stamp fits within
+    // the valid bound, and the first of them.
+    function automatic int stamp_pick(input tuser_t first, input int from, output int fits);
+      int pick = -1;
+
+      fits = 0;
+      for (int i = from; i < mtsu_model_frame_count(port) && i < from + 4 * SEARCH; i++) begin
+        real error_ns = mtsu_model_stamp_error(port, i, longint'(first.sec), int'(first.ns),
+                                               int'(first.frac), int'(first.epoch));
+
+        if ((error_ns < 0 ? -error_ns : error_ns) <= bound_valid_ns) begin
+          fits++;
+          if (pick < 0) begin
+            pick = i;
+          end
+        end
+      end
+      return pick;
     endfunction
 
     // model CRC of the delivered bytes
@@ -544,6 +600,17 @@ package mtsu_tb_pkg;
         end
         return;
       end
+      // pairing by the stamp alone
+      if (pair_by_stamp && first.status != STAT_INVALID) begin
+        int fits;
+        int pick = stamp_pick(first, next, fits);
+
+        stamp_paired++;
+        if (fits != 1 || pick != found) begin
+          tb_error($sformatf("port %0d: stamp fits %0d frames from frame %0d on (first %0d), the bytes pick frame %0d",
+                             port, fits, next, pick, found));
+        end
+      end
       if (strict >= 0 && found > strict) begin
         tb_error($sformatf("port %0d: frames %0d to %0d missing before frame %0d (wire %.3f ns)",
                            port, strict, found - 1, found, mtsu_model_frame_wire(port, strict)));
@@ -603,6 +670,7 @@ package mtsu_tb_pkg;
 
       // flags as stored
       if (read_parity) begin
+        read_beats += beats_altered(beats, index, len);
         if ((flags & FR_ERR) != 0) begin
           err_stored++;
         end

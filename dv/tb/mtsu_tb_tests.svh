@@ -492,9 +492,20 @@
     end
   endtask
 
+  // A frame buffer word is read once, so PERR_CNT equals the altered beats
+  // delivered. The deskew count is the number of bank entries written and
+  // not yet read at the flip, which depends on the reader's timing, so it is
+  // bounded by the lead of each PCS lane of the bank at the PMA. The margins
+  // cover the front end spread below and the reader's hold and read cycles
+  // above.
+  localparam int PERR_BELOW = 3;
+  localparam int PERR_ABOVE = 5;
+
   task automatic test_parity(input bit frame_ram);
     int value;
     int settled = 0;
+    int low = 0;
+    int high = 0;
 
     if (!`MTSU_HOOKS_CONNECTED) begin
       $fatal(1, "TEST FAILED: RAM hooks are not connected, so parity errors cannot be injected");
@@ -506,11 +517,13 @@
     bring_up();
     traffic_all(1, 64, 512, 1, 3);
 
-    // After settling every stamp is usable, and a frame that the flips alter
-    // pairs only where its stamp fits.
+    // After settling every stamp is usable, so each one must pick its frame
+    // on its own, and a frame that the flips alter pairs only where its stamp
+    // fits.
     if (settled != 0) begin
       settle();
       scoreboards[0].strict_from_ns = $realtime;
+      scoreboards[0].pair_by_stamp = 1'b1;
     end
     #10000.0;
     loose_around(0, $realtime, $realtime + 3.0 * interval_ns() + 5000.0);
@@ -522,6 +535,14 @@
       end
       ready_mode[0] = READY_RANDOM;
     end else begin
+      for (int k = 0; k < PCS_LANES; k++) begin
+        if (mtsu_model_lane_phys(0, k) == 1) begin
+          real lead = mtsu_model_lane_lead(0, k);
+
+          low += ($floor(lead) > PERR_BELOW) ? int'($floor(lead)) - PERR_BELOW : 0;
+          high += int'($ceil(lead)) + PERR_ABOVE;
+        end
+      end
       for (int a = 0; a < `MTSU_DESKEW_RAM_DEPTH; a++) begin
         `MTSU_FLIP_DESKEW(1, a, 9)
       end
@@ -529,10 +550,29 @@
     #(4.0 * interval_ns());
     drain(50000.0);
     read_port(0, P_PERR_CNT, value);
-    $display("port 0: %0d parity errors counted, %0d frames with err", value,
-             scoreboards[0].err_frames);
-    if (value == 0 || scoreboards[0].err_frames == 0) begin
-      tb_error("parity error not counted or no frame poisoned");
+    if (frame_ram) begin
+      $display("port 0: %0d parity errors counted, %0d beats read with a flipped bit, %0d frames with err",
+               value, scoreboards[0].read_beats, scoreboards[0].err_frames);
+      if (value != scoreboards[0].read_beats || value == 0) begin
+        tb_error($sformatf("PERR_CNT %0d, %0d beats delivered with a flipped bit",
+                           value, scoreboards[0].read_beats));
+      end
+    end else begin
+      $display("port 0: %0d parity errors counted, %0d to %0d entries of lane 1 unread at the flip, %0d frames with err",
+               value, low, high, scoreboards[0].err_frames);
+      if (value < low || value > high) begin
+        tb_error($sformatf("PERR_CNT %0d, %0d to %0d entries of lane 1 unread at the flip",
+                           value, low, high));
+      end
+    end
+    if (scoreboards[0].err_frames == 0) begin
+      tb_error("no frame poisoned");
+    end
+    if (settled != 0) begin
+      $display("port 0: %0d frames paired by their stamps alone", scoreboards[0].stamp_paired);
+      if (scoreboards[0].stamp_paired == 0) begin
+        tb_error("no frame paired by its stamp");
+      end
     end
     if (frame_ram && settled != 0 && scoreboards[0].read_altered_stamped == 0) begin
       tb_error("no frame altered by frame buffer parity was delivered with a usable stamp");
