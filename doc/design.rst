@@ -1610,6 +1610,9 @@ Random length               1 to 2,000 bytes, cancels, decode and parity
 Truncation                  Limit 700, lengths around the limit
 Parity flips                Random bit flips in the buffer under traffic
 Directed parity             One data and one parity flip, exact ``perr`` count
+Start inside a frame        Start blocks that end the open frame with an error
+                            and no bytes, at every block of a word, with
+                            cancels, bad FCS and a limit of 300 bytes
 Overload                    Stalled output at full input rate
 Resync                      One stamp withheld, one ``resync``
 Reset in traffic            Reset mid-frame, a start in the first cycle after it

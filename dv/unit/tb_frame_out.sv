@@ -68,6 +68,7 @@ module tb;
     stamp_t      st;
     bit          send_stamp;
     int          stamp_delay;
+    bit          end_by_start;
     // expected at the output
     int          out_len;
     bit          exp_trunc;
@@ -86,6 +87,7 @@ module tb;
     bit          err;
     bit          perr;
     bit          cancel;
+    bit          ends_open;
     int unsigned num;
   } block_t;
 
@@ -161,6 +163,12 @@ module tb;
   int          eff_max;
   int          flips;
   int          errors;
+
+  // A frame that ends at the next start leaves its end to that start block.
+  bit          open_pending;
+  bit          open_perr;
+  bit          open_cancel;
+  int          cover_start_inside   [WORD_BLOCKS];
 
   // Parity misses a second flip in the same 32-bit lane, so every lane of
   // every word is flipped at most once in a scenario.
@@ -253,6 +261,7 @@ module tb;
     f.dec_perr    = dec_perr;
     f.send_stamp  = 1'b1;
     f.stamp_delay = 0;
+    f.end_by_start = 1'b0;
     for (int i = 0; i < (cancel ? 0 : len); i++) begin
       f.data.push_back(byte'($urandom));
     end
@@ -297,12 +306,18 @@ module tb;
         kind: BK_SOF,
         data: {$urandom, $urandom},
         bytes: 0,
-        err: 0,
-        perr: 0,
-        cancel: 0,
+        err: open_pending,
+        perr: open_pending && open_perr,
+        cancel: open_pending && open_cancel,
+        ends_open: open_pending,
         num: f.num
     };
     blk_q.push_back(b);
+    open_pending = 1'b0;
+    b.err       = 0;
+    b.perr      = 0;
+    b.cancel    = 0;
+    b.ends_open = 0;
     full = f.data.size() / 8;
     tail = f.data.size() % 8;
     for (int i = 0; i < full; i++) begin
@@ -311,6 +326,21 @@ module tb;
         b.data[8*k+:8] = f.data[8*i+k];
       end
       blk_q.push_back(b);
+    end
+
+    // The next start block ends the frame with an error and none of its
+    // bytes, so the frame holds whole blocks only.
+    if (f.end_by_start) begin
+      if (tail != 0) begin
+        fail($sformatf("frame %0d of %0d bytes cannot end at a start", f.num, f.data.size()));
+      end
+      f.dec_err    = 1'b1;
+      open_pending = 1'b1;
+      open_perr    = f.dec_perr;
+      open_cancel  = f.cancel;
+      sent_q.push_back(f);
+      expect_frame(f);
+      return;
     end
     b.kind = BK_TERM;
     b.data = {$urandom, $urandom};
@@ -330,6 +360,7 @@ module tb;
           err: 0,
           perr: 0,
           cancel: 0,
+          ends_open: 0,
           num: 0
       };
       blk_q.push_back(b);
@@ -375,7 +406,7 @@ module tb;
         continue;
       end
       b = blk_q[0];
-      if ((b.kind == BK_SOF) && has_sof) begin
+      if ((b.kind == BK_SOF) && (has_sof || (b.ends_open && has_eof))) begin
         stop = 1'b1;
         continue;
       end
@@ -391,6 +422,16 @@ module tb;
           w.sof     = 1'b1;
           w.sof_blk = 2'(p);
           w.sof_num = NUM_W'(b.num);
+          if (b.ends_open) begin
+            has_eof      = 1'b1;
+            w.eof        = 1'b1;
+            w.eof_blk    = 2'(p);
+            w.eof_bytes  = '0;
+            w.eof_err    = 1'b1;
+            w.eof_perr   = b.perr;
+            w.eof_cancel = b.cancel;
+            cover_start_inside[p]++;
+          end
           schedule_stamp(b.num);
         end
         BK_DATA: w.dv[p] = 1'b1;
@@ -678,6 +719,7 @@ module tb;
     flips                = 0;
     cover_done_pairs     = 0;
     cover_discard_behind = 0;
+    foreach (cover_start_inside[p]) cover_start_inside[p] = 0;
     flipped.delete();
   endtask
 
@@ -691,8 +733,9 @@ module tb;
     sent_q.delete();
     blk_q.delete();
     stamp_q.delete();
-    next_num    = 0;
-    rate_credit = 0;
+    next_num     = 0;
+    rate_credit  = 0;
+    open_pending = 1'b0;
     clear_counts();
   endtask
 
@@ -960,6 +1003,46 @@ module tb;
     end
   endtask
 
+  // A start block that arrives inside an open frame ends it with an error
+  // and no bytes. Such frames hold whole blocks, and some are cancelled,
+  // truncated or carry a bad FCS. The last frame ends normally.
+  task automatic run_start_in_frame(input int frames, input int max_value);
+    set_max_len(max_value);
+    for (int n = 0; n < frames; n++) begin
+      int     pick;
+      frame_c f;
+      pick = $urandom_range(99, 0);
+      if ((pick < 50) && (n != frames - 1)) begin
+        f = new_frame(8 * $urandom_range((pick < 40) ? 20 : 250, 1), pick < 5, 1'b0,
+                      (pick >= 5) && (pick < 10));
+        if ((pick >= 10) && (pick < 18)) begin
+          spoil_fcs(f);
+        end
+        f.end_by_start = 1'b1;
+        queue_frame(f, 0);
+      end else begin
+        f = new_frame(random_len(), 1'b0, 1'b0, 1'b0);
+        queue_frame(f, $urandom_range(2, 0));
+      end
+      if (n % 8 == 7) begin
+        rate_mode  = rate_mode_e'($urandom_range(2, 0));
+        ready_mode = ready_mode_e'($urandom_range(3, 0));
+      end
+      wait_block_room();
+    end
+    wait_blocks_sent();
+    ready_mode = RDY_ALWAYS;
+    finish_scenario($sformatf("start inside a frame, limit %0d", max_value), 1'b0, 0, 0);
+    $display("start inside a frame: start blocks ending a frame at word blocks 0 to 3: %0d %0d %0d %0d",
+             cover_start_inside[0], cover_start_inside[1], cover_start_inside[2],
+             cover_start_inside[3]);
+    foreach (cover_start_inside[p]) begin
+      if (cover_start_inside[p] == 0) begin
+        fail($sformatf("start inside a frame: no start block at word block %0d ended a frame", p));
+      end
+    end
+  endtask
+
   task automatic run_parity();
     frame_c f;
     set_max_len(16383);
@@ -1064,6 +1147,10 @@ module tb;
     run_random("random truncated", 300, 700, 1'b0);
     restart(3);
     run_random("random with parity flips", 300, 16383, 1'b1);
+    restart(3);
+    run_start_in_frame(400, 16383);
+    restart(3);
+    run_start_in_frame(200, 300);
     restart(3);
     run_overload("overload mixed", 1200, -1);
     restart(3);
