@@ -122,6 +122,5 @@ Each line gives an issue and its reason.
 - The Gray-coded crossings and the storage paths of the lane FIFOs are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`.
 - The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
 - A whole-block slip of the earliest PCS lane moves the wire time of every round until the lane's next marker faults the port, and in that window frames whose bytes the slip leaves whole are delivered with valid stamps that are several ns early (7.3 ns in `fcs_random` at seed 88, 4 to 17 ns over the seeds tried). A slip that keeps block lock shifts only the content of the lane's block stream, so the lane still delivers one block per block time and every deskew ring depth and tag stays as it was (within 2 blocks of the last marker round throughout that run). A depth check of every lane, not only the start's (Melfi-TSU Microarchitecture, section 4.6.3), therefore cannot see the slip, and nothing before the lane's next marker can except the decode errors and frame check failures that the shifted blocks cause.
-- The frame output unit test never sends a start inside an open frame (an end that shares the start block), so only `fcs_random` and the bounded frame output proof reach that case.
-- The parity tests check PERR_CNT only for a count above zero, not for the count of reads that the register map states. In the settled row of `parity_frame` the frame payloads are random, so the bytes alone pick each frame's pairing and the stamp fit only confirms it.
+- `parity_deskew` checks PERR_CNT within a bound (the lead of each PCS lane of the flipped bank at the PMA, less 3 or plus 5 blocks), not exactly, because the number of deskew entries written and not yet read at the flip depends on the reader's timing, which the interface specification does not give.
 - Local parameters are not aligned in columns where the formatter's output differs from the house style.
