@@ -32,6 +32,7 @@ rtl/mtsu_frame_reader.sv
 rtl/mtsu_frame_out.sv
 rtl/mtsu_tod_pps.sv
 rtl/mtsu_tod.sv
+rtl/mtsu_rate_hist.sv
 rtl/mtsu_axil_slave.sv
 rtl/mtsu_ref_edge.sv
 rtl/mtsu_ref_cal.sv

@@ -23,7 +23,8 @@ module mtsu_port
   input  port_cfg_t                   port_cfg,
 
   input  tod_t                        tod,
-  input  logic [RATE_W-1:0]           rate,
+  input  logic [TB_W-1:0]             nom,
+  input  rate_hist_t                  hist,
   output logic                        zstep_req,
 
   output axis_req_t                   axis_req,
@@ -52,17 +53,6 @@ module mtsu_port
 
   trk_t [LANES-1:0]                    trk;
   logic [LANES-1:0]                    trk_reacq;
-  logic [RATE_W-1:0]                   rate_q;
-
-  // The rate word reaches eight trackers from one register, so each port
-  // takes its own copy to keep the fan-out out of the multiply stage.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rate_q <= RATE_NOMINAL;
-    end else begin
-      rate_q <= rate;
-    end
-  end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     mtsu_lane_rx #(
@@ -105,8 +95,8 @@ module mtsu_port
       .clk       (clk),
       .rst_n     (rst_n),
       .trk_cfg   (trk_cfg),
-      .tb        (tod.tb),
-      .rate      (rate_q),
+      .tb        (nom),
+      .rate      (RATE_NOMINAL),
       .lane_gray (lane_gray[l]),
       .trk       (trk[l]),
       .reacq     (trk_reacq[l]),
@@ -206,6 +196,7 @@ module mtsu_port
     .rst_n         (rst_n),
     .port_cfg      (port_cfg),
     .tod           (tod),
+    .hist          (hist),
     .trk           (trk),
     .trk_reacq     (trk_reacq),
     .aligned       (aligned),

@@ -21,6 +21,7 @@ module mtsu_ref_capture
     input mbx_req_t              mbx,
     input tod_t                  tod,
     input logic     [RATE_W-1:0] rate,
+    input logic     [RATE_W-1:0] rate_tb,
 
     output logic        pps_smp_valid,
     output ref_sample_t pps_smp,
@@ -282,6 +283,10 @@ module mtsu_ref_capture
   // deadlines run on whole nanoseconds
   logic unused_tod;
   assign unused_tod = ^{tb_late[TB_FRAC_W-1:0]};
+
+  // rate aligned with the time base, not yet read
+  logic unused_rate_tb;
+  assign unused_rate_tb = ^rate_tb;
 
   // ==========================================================================
   // Assertions

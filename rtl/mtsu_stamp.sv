@@ -10,6 +10,7 @@ module mtsu_stamp
 
   input port_cfg_t             port_cfg,
   input tod_t                  tod,
+  input rate_hist_t            hist,
   input trk_t      [LANES-1:0] trk,
   input logic      [LANES-1:0] trk_reacq,
   input logic                  aligned,
@@ -407,6 +408,10 @@ module mtsu_stamp
   // configuration fields used elsewhere in the port
   logic unused_cfg;
   assign unused_cfg = ^{port_cfg.enable, port_cfg.max_len, mrk_count};
+
+  // history set, not yet read
+  logic unused_hist;
+  assign unused_hist = ^hist;
 
   // ==========================================================================
   // Assertions

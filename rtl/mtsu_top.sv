@@ -132,6 +132,24 @@ module mtsu_top
   );
 
   // ==========================================================================
+  // Rate history
+  // ==========================================================================
+
+  logic       [  TB_W-1:0] nom;
+  logic       [RATE_W-1:0] rate_tb;
+  rate_hist_t              hist;
+
+  mtsu_rate_hist u_rate_hist (
+      .clk    (clk),
+      .rst_n  (rst_core_n),
+      .tod    (tod),
+      .rate   (rate),
+      .nom    (nom),
+      .rate_tb(rate_tb),
+      .hist   (hist)
+  );
+
+  // ==========================================================================
   // Ports
   // ==========================================================================
 
@@ -152,7 +170,8 @@ module mtsu_top
         .trk_cfg   (trk_cfg),
         .port_cfg  (port_cfg[p]),
         .tod       (tod),
-        .rate      (rate),
+        .nom       (nom),
+        .hist      (hist),
         .zstep_req (zstep_req[p]),
         .axis_req  (rx_axis_req[p]),
         .axis_rsp  (rx_axis_rsp[p]),
@@ -184,6 +203,7 @@ module mtsu_top
       .mbx          (mbx),
       .tod          (tod),
       .rate         (rate),
+      .rate_tb      (rate_tb),
       .pps_smp_valid(pps_smp_valid),
       .pps_smp      (pps_smp),
       .pps_smp_ready(pps_smp_ready),
