@@ -23,6 +23,7 @@ rtl/mtsu_lane_tracker.sv
 rtl/mtsu_stamp_add.sv
 rtl/mtsu_stamp_map.sv
 rtl/mtsu_stamp_offsets.sv
+rtl/mtsu_stamp_scale.sv
 rtl/mtsu_stamp_convert.sv
 rtl/mtsu_stamp.sv
 rtl/mtsu_frame_fcs.sv

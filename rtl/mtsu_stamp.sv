@@ -31,7 +31,7 @@ module mtsu_stamp
 
   localparam int PROD_W = TAG_W + UI_W - (UI_FRAC_W - TB_FRAC_W);
   localparam int MAP_LAT = 8;
-  localparam int CONV_LAT = 6;
+  localparam int CONV_LAT = 13;
   localparam int STAMP_LAT = 1 + MAP_LAT + 2 + CONV_LAT;
   localparam int MRK_DEPTH = 8;
   localparam int CHECK_TOL = 4;
@@ -389,7 +389,7 @@ module mtsu_stamp
     .rst_n        (rst_n),
     .clear        (clear),
     .port_cfg     (port_cfg),
-    .tod          (tod),
+    .hist         (hist),
     .in_valid     (status_valid_q),
     .in_poison    (status_poison_q),
     .in_num       (status_num_q),
@@ -409,9 +409,9 @@ module mtsu_stamp
   logic unused_cfg;
   assign unused_cfg = ^{port_cfg.enable, port_cfg.max_len, mrk_count};
 
-  // history set, not yet read
-  logic unused_hist;
-  assign unused_hist = ^hist;
+  // the history set carries its own copy of the time of day
+  logic unused_tod;
+  assign unused_tod = ^tod;
 
   // ==========================================================================
   // Assertions

@@ -1,5 +1,5 @@
 // ============================================================================
-// mtsu_stamp_convert.sv : stamp conversion from time base to time of day
+// mtsu_stamp_convert.sv : stamp conversion through the rate history
 // ============================================================================
 
 module mtsu_stamp_convert
@@ -7,11 +7,11 @@ module mtsu_stamp_convert
 #(
   parameter int PROD_W = TAG_W + UI_W - (UI_FRAC_W - TB_FRAC_W)
 ) (
-  input logic      clk,
-  input logic      rst_n,
-  input logic      clear,
-  input port_cfg_t port_cfg,
-  input tod_t      tod,
+  input logic       clk,
+  input logic       rst_n,
+  input logic       clear,
+  input port_cfg_t  port_cfg,
+  input rate_hist_t hist,
 
   input logic                 in_valid,
   input logic                 in_poison,
@@ -31,27 +31,37 @@ module mtsu_stamp_convert
 
   localparam int NSF_W = NS_W + FRAC_W;
   localparam int R_W = NSF_W + 2;
-  localparam int RANGE_B = NSF_W - 1;
+  localparam int SPAN_W = AGE_WIN_W + 16;
+  localparam int AGE_W = 35;
+  localparam int SCALE_LAT = 6;
+  localparam int SELECT_AT = 4;
+  localparam int AGE_AT = SELECT_AT + SCALE_LAT;
+  localparam int LAT = AGE_AT + 3;
   localparam logic [R_W-1:0] NS_WRAP = R_W'(NS_PER_SEC) << FRAC_W;
 
-  typedef logic [TB_W-1:0] tb_t;
+  // span slots: the held changes, newest first, then edge n and the horizon
+  localparam int EDGE = RATE_SEGS;
+  localparam int HORIZON = RATE_SEGS + 1;
+  localparam int SPANS = RATE_SEGS + 2;
 
-  function automatic tb_t csa_sum(input tb_t x, input tb_t y, input tb_t z);
+  typedef logic [OFS_W-1:0] ofs_t;
+
+  function automatic ofs_t csa_sum(input ofs_t x, input ofs_t y, input ofs_t z);
     return x ^ y ^ z;
   endfunction
 
-  function automatic tb_t csa_carry(input tb_t x, input tb_t y, input tb_t z);
+  function automatic ofs_t csa_carry(input ofs_t x, input ofs_t y, input ofs_t z);
     return ((x & y) | (x & z) | (y & z)) << 1;
   endfunction
 
   // ==========================================================================
-  // Time-of-day triple
+  // History set
   // ==========================================================================
 
-  tod_t tod_q;
+  rate_hist_t hist_q;
 
   always_ff @(posedge clk) begin
-    tod_q <= tod;
+    hist_q <= hist;
   end
 
   // ==========================================================================
@@ -72,7 +82,7 @@ module mtsu_stamp_convert
   logic                      apply;
 
   assign cfg_change   = (port_cfg.latency != req_latency_q) || (port_cfg.asym != req_asym_q);
-  assign epoch_change = (tod_q.epoch != epoch_seen_q);
+  assign epoch_change = (hist_q.tod.epoch != epoch_seen_q);
   assign apply        = pending_q && epoch_change;
   assign latency_use  = apply ? req_latency_q : latency_q;
   assign asym_use     = apply ? req_asym_q : asym_q;
@@ -87,7 +97,7 @@ module mtsu_stamp_convert
       zstep_q       <= 1'b0;
       epoch_seen_q  <= '0;
     end else begin
-      epoch_seen_q <= tod_q.epoch;
+      epoch_seen_q <= hist_q.tod.epoch;
       zstep_q      <= cfg_change;
       if (apply) begin
         latency_q <= req_latency_q;
@@ -106,56 +116,18 @@ module mtsu_stamp_convert
   assign zstep_req = zstep_q;
 
   // ==========================================================================
-  // Stage 1: age E - stamp in carry-save form
+  // Control and side information
   // ==========================================================================
-
-  // E - t_last + n x ui + offset - position + latency + asymmetry, with the
-  // increments of the three negated terms folded into one constant
-  tb_t operand[8];
-  tb_t level1_sum[2];
-  tb_t level1_carry[2];
-  tb_t level2_sum[2];
-  tb_t level2_carry[2];
-  tb_t level3_sum;
-  tb_t level3_carry;
-  tb_t level4_sum;
-  tb_t level4_carry;
-
-  always_comb begin
-    operand[0] = tod_q.tb;
-    operand[1] = ~in_t_last;
-    operand[2] = in_neg ? ~tb_t'(in_prod) : tb_t'(in_prod);
-    operand[3] = ~tb_t'(in_position);
-    operand[4] = tb_t'($signed(in_offset));
-    operand[5] = tb_t'(latency_use);
-    operand[6] = tb_t'(asym_use);
-    operand[7] = tb_t'(2) + tb_t'(in_neg);
-
-    for (int g = 0; g < 2; g++) begin
-      level1_sum[g]   = csa_sum(operand[3*g], operand[3*g+1], operand[3*g+2]);
-      level1_carry[g] = csa_carry(operand[3*g], operand[3*g+1], operand[3*g+2]);
-    end
-    level2_sum[0]   = csa_sum(operand[6], operand[7], level1_sum[0]);
-    level2_carry[0] = csa_carry(operand[6], operand[7], level1_sum[0]);
-    level2_sum[1]   = csa_sum(level1_carry[0], level1_sum[1], level1_carry[1]);
-    level2_carry[1] = csa_carry(level1_carry[0], level1_sum[1], level1_carry[1]);
-    level3_sum      = csa_sum(level2_sum[0], level2_carry[0], level2_sum[1]);
-    level3_carry    = csa_carry(level2_sum[0], level2_carry[0], level2_sum[1]);
-    level4_sum      = csa_sum(level3_sum, level3_carry, level2_carry[1]);
-    level4_carry    = csa_carry(level3_sum, level3_carry, level2_carry[1]);
-  end
-
-  localparam int LAT = 6;
 
   logic    [    LAT-1:0] valid_q;
   logic    [    LAT-2:0] poison_q;
-  logic    [  NUM_W-1:0] num_q       [LAT-1];
-  status_e               status_q    [LAT-1];
-  logic    [EPOCH_W-1:0] epoch_q     [LAT-1];
-  logic    [  SEC_W-1:0] sec_q       [LAT-1];
-  logic    [  NSF_W-1:0] nsfrac_q    [    3];
-  tb_t                   age_sum_q;
-  tb_t                   age_carry_q;
+  logic    [  NUM_W-1:0] num_q         [   LAT-1];
+  status_e               status_q      [   LAT-1];
+  logic    [EPOCH_W-1:0] epoch_q       [   LAT-1];
+  logic    [  SEC_W-1:0] sec_q         [   LAT-1];
+  logic    [  NSF_W-1:0] nsfrac_q      [  AGE_AT];
+  logic    [  OFS_W-1:0] latency_pipe_q[SELECT_AT];
+  logic    [  OFS_W-1:0] asym_pipe_q   [SELECT_AT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,48 +140,216 @@ module mtsu_stamp_convert
   end
 
   always_ff @(posedge clk) begin
-    age_sum_q   <= level4_sum;
-    age_carry_q <= level4_carry;
-    num_q[0]    <= in_num;
-    status_q[0] <= in_status;
-    epoch_q[0]  <= tod_q.epoch;
-    sec_q[0]    <= tod_q.sec;
-    nsfrac_q[0] <= {tod_q.ns, tod_q.frac};
+    num_q[0]          <= in_num;
+    status_q[0]       <= in_status;
+    epoch_q[0]        <= hist_q.tod.epoch;
+    sec_q[0]          <= hist_q.tod.sec;
+    nsfrac_q[0]       <= {hist_q.tod.ns, hist_q.tod.frac};
+    latency_pipe_q[0] <= latency_use;
+    asym_pipe_q[0]    <= asym_use;
     for (int i = 1; i < LAT - 1; i++) begin
       num_q[i]    <= num_q[i-1];
       status_q[i] <= status_q[i-1];
       epoch_q[i]  <= epoch_q[i-1];
       sec_q[i]    <= sec_q[i-1];
     end
-    nsfrac_q[1] <= nsfrac_q[0];
-    nsfrac_q[2] <= nsfrac_q[1];
+    for (int i = 1; i < AGE_AT; i++) begin
+      nsfrac_q[i] <= nsfrac_q[i-1];
+    end
+    for (int i = 1; i < SELECT_AT; i++) begin
+      latency_pipe_q[i] <= latency_pipe_q[i-1];
+      asym_pipe_q[i]    <= asym_pipe_q[i-1];
+    end
   end
 
   // ==========================================================================
-  // Stages 2 and 3: age and the wrap candidates
+  // Stage 1: spans from the start to each nominal time in carry-save form
   // ==========================================================================
 
-  tb_t              age;
+  // N - X = N - t_last + n x ui + offset - position, with the increments of
+  // the two negated terms and of a negative count folded into one constant
+  ofs_t operand     [    5];
+  ofs_t level1      [    4];
+  ofs_t level2      [    3];
+  ofs_t neg_x_sum;
+  ofs_t neg_x_carry;
+  ofs_t nom         [SPANS];
+  ofs_t span_sum_q  [SPANS];
+  ofs_t span_carry_q[SPANS];
+
+  always_comb begin
+    operand[0] = ~in_t_last[OFS_W-1:0];
+    operand[1] = in_neg ? ~ofs_t'(in_prod) : ofs_t'(in_prod);
+    operand[2] = in_offset;
+    operand[3] = ~in_position;
+    operand[4] = ofs_t'(2) + ofs_t'(in_neg);
+
+    level1[0]   = csa_sum(operand[0], operand[1], operand[2]);
+    level1[1]   = csa_carry(operand[0], operand[1], operand[2]);
+    level1[2]   = operand[3];
+    level1[3]   = operand[4];
+    level2[0]   = csa_sum(level1[0], level1[1], level1[2]);
+    level2[1]   = csa_carry(level1[0], level1[1], level1[2]);
+    level2[2]   = level1[3];
+    neg_x_sum   = csa_sum(level2[0], level2[1], level2[2]);
+    neg_x_carry = csa_carry(level2[0], level2[1], level2[2]);
+
+    for (int i = 0; i < RATE_SEGS; i++) begin
+      nom[i] = hist_q.seg[i].nom;
+    end
+    nom[EDGE]    = hist_q.nom;
+    nom[HORIZON] = hist_q.horizon;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < SPANS; i++) begin
+      span_sum_q[i]   <= csa_sum(nom[i], neg_x_sum, neg_x_carry);
+      span_carry_q[i] <= csa_carry(nom[i], neg_x_sum, neg_x_carry);
+    end
+  end
+
+  // ==========================================================================
+  // Stages 2 and 3: spans, and time base elapsed since each change
+  // ==========================================================================
+
+  ofs_t                 span        [    SPANS];
+  ofs_t                 elapsed     [RATE_SEGS];
+  ofs_t                 elapsed_q   [RATE_SEGS];
+  logic [RATE_SEGS-1:0] seg_valid_q [        3];
+  logic                 horizon_q   [        3];
+  logic [    RHO_W-1:0] rho_q       [        4] [RATE_SEGS+1];
+
+  for (genvar i = 0; i < SPANS; i++) begin : g_span
+    mtsu_stamp_add #(
+      .WIDTH(OFS_W)
+    ) u_span (
+      .clk(clk),
+      .a  (span_sum_q[i]),
+      .b  (span_carry_q[i]),
+      .cin(1'b0),
+      .sum(span[i])
+    );
+  end
+
+  for (genvar i = 0; i < RATE_SEGS; i++) begin : g_elapsed
+    mtsu_stamp_add #(
+      .WIDTH(OFS_W)
+    ) u_elapsed (
+      .clk(clk),
+      .a  (hist_q.tod.tb[OFS_W-1:0]),
+      .b  (~hist_q.seg[i].tb),
+      .cin(1'b1),
+      .sum(elapsed[i])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RATE_SEGS; i++) begin
+      seg_valid_q[0][i] <= hist_q.seg[i].valid;
+      rho_q[0][i]       <= hist_q.seg[i].rho;
+    end
+    horizon_q[0]      <= hist_q.horizon_valid;
+    rho_q[0][EDGE]    <= hist_q.rho;
+    seg_valid_q[1]    <= seg_valid_q[0];
+    seg_valid_q[2]    <= seg_valid_q[1];
+    horizon_q[1]      <= horizon_q[0];
+    horizon_q[2]      <= horizon_q[1];
+    for (int s = 1; s < 4; s++) begin
+      rho_q[s] <= rho_q[s-1];
+    end
+    elapsed_q <= elapsed;
+  end
+
+  // ==========================================================================
+  // Stage 4: which nominal times lie after the start
+  // ==========================================================================
+
+  // Every test is a sign and zero check of a span, registered on its own
+  // because a 32-bit compare and the select behind it miss the slow corner.
+  logic [RATE_SEGS-1:0] after;
+  logic                 horizon_after;
+  logic                 outside;
+  logic [RATE_SEGS-1:0] after_q;
+  logic                 unmapped_q   [LAT-SELECT_AT];
+  logic [   SPAN_W-1:0] span_q       [RATE_SEGS+1];
+  ofs_t                 elapsed_sel_q[  RATE_SEGS];
+
+  always_comb begin
+    for (int i = 0; i < RATE_SEGS; i++) begin
+      after[i] = seg_valid_q[2][i] && !span[i][OFS_W-1] && (|span[i][OFS_W-2:0]);
+    end
+    horizon_after = horizon_q[2] && !span[HORIZON][OFS_W-1] && (|span[HORIZON][OFS_W-2:0]);
+    outside       = |span[EDGE][OFS_W-1:SPAN_W];
+  end
+
+  always_ff @(posedge clk) begin
+    after_q       <= after;
+    unmapped_q[0] <= outside || horizon_after;
+    for (int i = 0; i <= RATE_SEGS; i++) begin
+      span_q[i] <= span[i][SPAN_W-1:0];
+    end
+    elapsed_sel_q <= elapsed_q;
+    for (int i = 1; i < LAT - SELECT_AT; i++) begin
+      unmapped_q[i] <= unmapped_q[i-1];
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: oldest change after the start, else edge n
+  // ==========================================================================
+
+  logic [SPAN_W-1:0] span_sel;
+  logic [ RHO_W-1:0] rho_sel;
+  ofs_t              base_sel;
+
+  always_comb begin
+    span_sel = span_q[EDGE];
+    rho_sel  = rho_q[3][EDGE];
+    base_sel = '0;
+    for (int i = 0; i < RATE_SEGS; i++) begin
+      if (after_q[i]) begin
+        span_sel = span_q[i];
+        rho_sel  = rho_q[3][i];
+        base_sel = elapsed_sel_q[i];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stages 5 to 10: age E(n) - E(X) + latency + asymmetry
+  // ==========================================================================
+
+  logic [AGE_W-1:0] age;
+
+  mtsu_stamp_scale #(
+    .AGE_W(AGE_W)
+  ) u_scale (
+    .clk       (clk),
+    .in_span   (span_sel),
+    .in_rho    (rho_sel),
+    .in_base   (base_sel),
+    .in_latency(latency_pipe_q[SELECT_AT-1]),
+    .in_asym   (asym_pipe_q[SELECT_AT-1]),
+    .out_age   (age)
+  );
+
+  // ==========================================================================
+  // Stages 9 to 12: wrap candidates
+  // ==========================================================================
+
+  logic [  R_W-1:0] age_ext;
   logic [  R_W-1:0] nsfrac_plus;
   logic [  R_W-1:0] nsfrac_minus;
   logic [SEC_W-1:0] sec_up;
   logic [SEC_W-1:0] sec_down;
 
-  mtsu_stamp_add #(
-    .WIDTH(TB_W)
-  ) u_age (
-    .clk(clk),
-    .a  (age_sum_q),
-    .b  (age_carry_q),
-    .cin(1'b0),
-    .sum(age)
-  );
+  assign age_ext = R_W'($signed(age));
 
   mtsu_stamp_add #(
     .WIDTH(R_W)
   ) u_plus (
     .clk(clk),
-    .a  (R_W'(nsfrac_q[0])),
+    .a  (R_W'(nsfrac_q[AGE_AT-3])),
     .b  (NS_WRAP),
     .cin(1'b0),
     .sum(nsfrac_plus)
@@ -219,7 +359,7 @@ module mtsu_stamp_convert
     .WIDTH(R_W)
   ) u_minus (
     .clk(clk),
-    .a  (R_W'(nsfrac_q[0])),
+    .a  (R_W'(nsfrac_q[AGE_AT-3])),
     .b  (~NS_WRAP),
     .cin(1'b1),
     .sum(nsfrac_minus)
@@ -229,7 +369,7 @@ module mtsu_stamp_convert
     .WIDTH(SEC_W)
   ) u_sec_up (
     .clk(clk),
-    .a  (sec_q[0]),
+    .a  (sec_q[AGE_AT-1]),
     .b  ('0),
     .cin(1'b1),
     .sum(sec_up)
@@ -239,41 +379,26 @@ module mtsu_stamp_convert
     .WIDTH(SEC_W)
   ) u_sec_down (
     .clk(clk),
-    .a  (sec_q[0]),
+    .a  (sec_q[AGE_AT-1]),
     .b  ('1),
     .cin(1'b0),
     .sum(sec_down)
   );
 
   // ==========================================================================
-  // Stages 4 and 5: time of day less age, with one wrap either way
+  // Stages 11 and 12: time of day less age, with one wrap either way
   // ==========================================================================
 
-  logic             age_in_range;
-  logic             in_range_q   [2];
-  logic [SEC_W-1:0] sec_up_q     [2];
-  logic [SEC_W-1:0] sec_down_q   [2];
-  logic [  R_W-1:0] diff_same;
-  logic [  R_W-1:0] diff_plus;
-  logic [  R_W-1:0] diff_minus;
-
-  assign age_in_range = (&age[TB_W-1:RANGE_B]) || !(|age[TB_W-1:RANGE_B]);
-
-  always_ff @(posedge clk) begin
-    in_range_q[0] <= age_in_range;
-    sec_up_q[0]   <= sec_up;
-    sec_down_q[0] <= sec_down;
-    in_range_q[1] <= in_range_q[0];
-    sec_up_q[1]   <= sec_up_q[0];
-    sec_down_q[1] <= sec_down_q[0];
-  end
+  logic [R_W-1:0] diff_same;
+  logic [R_W-1:0] diff_plus;
+  logic [R_W-1:0] diff_minus;
 
   mtsu_stamp_add #(
     .WIDTH(R_W)
   ) u_same (
     .clk(clk),
-    .a  (R_W'(nsfrac_q[2])),
-    .b  (~age[R_W-1:0]),
+    .a  (R_W'(nsfrac_q[AGE_AT-1])),
+    .b  (~age_ext),
     .cin(1'b1),
     .sum(diff_same)
   );
@@ -283,7 +408,7 @@ module mtsu_stamp_convert
   ) u_borrow (
     .clk(clk),
     .a  (nsfrac_plus),
-    .b  (~age[R_W-1:0]),
+    .b  (~age_ext),
     .cin(1'b1),
     .sum(diff_plus)
   );
@@ -293,13 +418,13 @@ module mtsu_stamp_convert
   ) u_carry (
     .clk(clk),
     .a  (nsfrac_minus),
-    .b  (~age[R_W-1:0]),
+    .b  (~age_ext),
     .cin(1'b1),
     .sum(diff_minus)
   );
 
   // ==========================================================================
-  // Stage 6: select and output
+  // Stage 13: select and output
   // ==========================================================================
 
   logic    [  R_W-1:0] result;
@@ -309,15 +434,16 @@ module mtsu_stamp_convert
   always_comb begin
     if (diff_same[R_W-1]) begin
       result     = diff_plus;
-      result_sec = sec_down_q[1];
+      result_sec = sec_down;
     end else if (!diff_minus[R_W-1]) begin
       result     = diff_minus;
-      result_sec = sec_up_q[1];
+      result_sec = sec_up;
     end else begin
       result     = diff_same;
       result_sec = sec_q[LAT-2];
     end
-    result_status = (poison_q[LAT-2] || clear || !in_range_q[1]) ? STAT_INVALID : status_q[LAT-2];
+    result_status = (poison_q[LAT-2] || clear || unmapped_q[LAT-SELECT_AT-1]) ?
+        STAT_INVALID : status_q[LAT-2];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,9 +465,16 @@ module mtsu_stamp_convert
 
   assign stamp_valid = valid_q[LAT-1];
 
-  // bits above the nanosecond range are dropped after the selection
+  // bits above the nanosecond range are dropped after the selection, and the
+  // applied rate and the high time-base bits are not needed here
   logic unused_result;
-  assign unused_result = ^result[R_W-1:NSF_W];
+  assign unused_result = ^{
+    result[R_W-1:NSF_W],
+    in_t_last[TB_W-1:OFS_W],
+    in_prod[PROD_W-1:OFS_W],
+    hist_q.rate,
+    hist_q.tod.tb[TB_W-1:OFS_W]
+  };
 
   // ==========================================================================
   // Assertions
@@ -350,6 +483,11 @@ module mtsu_stamp_convert
 `ifndef SYNTHESIS
   // disable iff on the reset is read as a synchronous use, in checks only
   /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (PROD_W >= OFS_W)
+    else $fatal(1, "product narrower than the span");
+  end
+
   a_zstep_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) zstep_req && $stable(
       port_cfg
@@ -362,6 +500,9 @@ module mtsu_stamp_convert
   )) |-> $past(
       epoch_change
   ));
+  a_after_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q[SELECT_AT-1]
+    && !unmapped_q[0] |-> ((after_q + 1'b1) & after_q) == '0);
   a_stamp_known :
   assert property (@(posedge clk) disable iff (!rst_n) stamp_valid |-> !$isunknown(stamp));
   a_ns_range :
