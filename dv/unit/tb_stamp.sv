@@ -21,15 +21,20 @@ module tb;
   localparam real DELIVER_NS = 180.0;
   localparam real MAX_SKEW = 64.0 * 12.8;
   localparam int INTERVAL = 40;
-  localparam int STAMP_LAT = 17;
+  localparam int STAMP_LAT = 24;
   localparam int CONV_AT = 10;
+  localparam int HIST_LAG = 2;
   localparam int SET_WIN = 64;
   localparam int CHECK_TOL = 4;
   localparam int DEPTH_TOL = 4;
   localparam longint TOL_UNITS = 131;
-  localparam int MAX_CYC = 20000;
+  localparam int MAX_CYC = 34000;
   localparam big_t NS_WRAP = 128'sd65536000000000;
   localparam real TB_SCALE = 65536.0;
+  localparam real PERIOD_NS = real'(RATE_NOMINAL) / (2.0 ** 40);
+  localparam real WINDOW_NS = (2.0 ** (AGE_WIN_W + 16)) / TB_SCALE;
+  localparam real EDGE_EPS = 4.0 / TB_SCALE;
+  localparam longint RATE_LIMIT = 64'hFFFF_FFFF;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -48,6 +53,7 @@ module tb;
 
   port_cfg_t                             port_cfg;
   tod_t                                  tod;
+  rate_hist_t                            hist;
   trk_t       [    LANES-1:0]            trk;
   logic       [    LANES-1:0]            trk_reacq;
   logic                                  aligned;
@@ -68,6 +74,7 @@ module tb;
     .rst_n        (rst_n),
     .port_cfg     (port_cfg),
     .tod          (tod),
+    .hist         (hist),
     .trk          (trk),
     .trk_reacq    (trk_reacq),
     .aligned      (aligned),
@@ -103,6 +110,8 @@ module tb;
   logic                        future_start = 1'b0;
   int                          reset_left = 10;
   logic                        wild_start = 1'b0;
+  int                          wild_kind = 0;
+  real                         wild_shift_ns = 0.0;
   logic                        double_round = 1'b0;
   longint                      extra_round = -1;
   logic                        lane_acq            [       LANES];
@@ -115,7 +124,16 @@ module tb;
   // ==========================================================================
 
   longint                      cyc = 0;
+  logic            [     87:0] n40;
   logic            [     87:0] e40;
+  logic            [     87:0] e40_hist            [MAX_CYC + 64];
+  logic            [RATE_W-1:0] rate_hist          [MAX_CYC + 64];
+  rate_hist_t                  hist_rec            [MAX_CYC + 64];
+  longint                      chg_edge            [           $];
+  logic            [RATE_W-1:0] rate_now = RATE_NOMINAL;
+  int                          rate_mode = 0;
+  longint                      rate_next = 100;
+  int                          burst_left = 0;
   longint unsigned             origin_tb;
   real                         t_now;
   int                          epoch;
@@ -138,6 +156,139 @@ module tb;
   function automatic longint to_units(input real ns);
     return longint'(ns * TB_SCALE);
   endfunction
+
+  // ==========================================================================
+  // Rate history model
+  // ==========================================================================
+
+  function automatic logic [RHO_W-1:0] rho_of(input logic [RATE_W-1:0] r);
+    return RHO_W'((big_t'(r) <<< RHO_FRAC_W) / big_t'(RATE_NOMINAL));
+  endfunction
+
+  function automatic logic [OFS_W-1:0] nom_of(input longint c);
+    logic [87:0] n;
+    n = (88'(origin_tb) << 24) + 88'(c) * 88'(RATE_NOMINAL);
+    return n[24+:OFS_W];
+  endfunction
+
+  function automatic logic in_window(input longint c, input longint b);
+    return (big_t'(c - b) * big_t'(RATE_NOMINAL)) < (big_t'(1) <<< (AGE_WIN_W + 16 + 24));
+  endfunction
+
+  function automatic logic [RATE_W-1:0] draw_rate();
+    longint d;
+    case ($urandom % 4)
+      0:       d = RATE_LIMIT;
+      1:       d = -RATE_LIMIT;
+      default: d = ($urandom % 2 == 0) ? longint'($urandom) : -longint'($urandom);
+    endcase
+    return RATE_W'(longint'(RATE_NOMINAL) + d);
+  endfunction
+
+  // R(cyc), the advance from this edge to the next one
+  task automatic next_rate();
+    if (rate_next >= 0 && cyc >= rate_next) begin
+      rate_now = draw_rate();
+      case (rate_mode)
+        1: rate_next = cyc + 20 + longint'($urandom % 280);
+        2: begin
+          if (burst_left > 0) begin
+            burst_left--;
+            rate_next = cyc + 1 + longint'($urandom % 16);
+          end else begin
+            burst_left = 4 + int'($urandom % 4);
+            rate_next  = cyc + 400 + longint'($urandom % 400);
+          end
+        end
+        default: rate_next = -1;
+      endcase
+    end
+    rate_hist[cyc] = rate_now;
+    if (rate_now != rate_hist[cyc-1]) chg_edge.push_back(cyc);
+  endtask
+
+  // set for edge c, written from the design description of the history
+  task automatic build_hist(input longint c, input tod_t t);
+    rate_hist_t h;
+    int         found;
+    h       = '0;
+    h.tod   = t;
+    h.rate  = rate_hist[c];
+    h.nom   = nom_of(c);
+    h.rho   = rho_of(rate_hist[c-1]);
+    found   = 0;
+    for (int i = chg_edge.size() - 1; i >= 0 && found <= RATE_SEGS; i--) begin
+      longint b;
+      b = chg_edge[i];
+      if (b <= c) begin
+        if (found < RATE_SEGS) begin
+          h.seg[found].valid = in_window(c, b);
+          h.seg[found].nom   = nom_of(b);
+          h.seg[found].tb    = e40_hist[b][24+:OFS_W];
+          h.seg[found].rho   = rho_of(rate_hist[b-1]);
+        end else begin
+          h.horizon_valid = in_window(c, b);
+          h.horizon       = nom_of(b);
+        end
+        found++;
+      end
+    end
+    hist_rec[c] = h;
+  endtask
+
+  // time base at an instant x (ns from the origin), integrated edge by edge
+  function automatic big_t base_of(input real x_ns);
+    longint c;
+    real    f;
+    real    low;
+    c   = longint'($floor(x_ns / PERIOD_NS));
+    f   = x_ns / PERIOD_NS - real'(c);
+    low = real'(e40_hist[c][23:0]) + f * real'(rate_hist[c]);
+    return big_t'(e40_hist[c] >> 24) + big_t'(longint'(low / (2.0 ** 24)));
+  endfunction
+
+  // rate rules of a start at x converted with the set of edge n: 0 valid,
+  // 1 invalid, 2 either because x lies within EDGE_EPS of a boundary
+  function automatic int rate_rule(input real x_ns, input longint n);
+    real edge_ns;
+    int  strict;
+    int  loose;
+    edge_ns = real'(n) * PERIOD_NS;
+    if (x_ns > edge_ns + EDGE_EPS || edge_ns - x_ns >= WINDOW_NS + EDGE_EPS) return 1;
+    strict = 0;
+    loose  = 0;
+    for (int i = chg_edge.size() - 1; i >= 0; i--) begin
+      real b_ns;
+      b_ns = real'(chg_edge[i]) * PERIOD_NS;
+      if (b_ns <= x_ns - EDGE_EPS) break;
+      if (chg_edge[i] <= n) begin
+        loose++;
+        if (b_ns > x_ns + EDGE_EPS) strict++;
+      end
+    end
+    if (strict > RATE_SEGS) return 1;
+    if (x_ns > edge_ns - EDGE_EPS || edge_ns - x_ns >= WINDOW_NS - EDGE_EPS || loose > RATE_SEGS)
+      return 2;
+    return 0;
+  endfunction
+
+  // changes between x and edge n, and whether one lies within a cycle on
+  // either side of x
+  task automatic rate_cover(input real x_ns, input longint n, output int across,
+                            output logic near_before, output logic near_after);
+    across      = 0;
+    near_before = 1'b0;
+    near_after  = 1'b0;
+    foreach (chg_edge[i]) begin
+      real b_ns;
+      b_ns = real'(chg_edge[i]) * PERIOD_NS;
+      if (chg_edge[i] <= n) begin
+        if (b_ns > x_ns) across++;
+        if (b_ns > x_ns && b_ns - x_ns < PERIOD_NS) near_before = 1'b1;
+        if (b_ns < x_ns && x_ns - b_ns < PERIOD_NS) near_after = 1'b1;
+      end
+    end
+  endtask
 
   // ==========================================================================
   // Lanes and PCS lanes
@@ -254,13 +405,17 @@ module tb;
   typedef struct packed {
     longint           cyc;
     logic             future;
+    logic             wild;
     logic             check_fail;
     logic [1:0]       phys;
     logic [15:0]      num;
     logic [1:0]       ncand;
     logic [1:0][1:0]  cand_status;
-    logic [1:0][63:0] cand_base;
+    logic [1:0][63:0] cand_x;
   } exp_t;
+
+  // start instants are kept in units of 2^-32 ns from the origin
+  localparam real X_SCALE = 2.0 ** 32;
 
   exp_t   exp_q               [$];
   exp_t   fresh;
@@ -284,6 +439,13 @@ module tb;
   int     n_ofs_chk = 0;
   int     n_future = 0;
   int     n_check_invalid = 0;
+  int     n_across = 0;
+  int     n_near_before = 0;
+  int     n_near_after = 0;
+  int     n_horizon = 0;
+  int     n_outside = 0;
+  int     n_ahead = 0;
+  int     n_wild = 0;
   int     errors = 0;
   longint max_err = 0;
   int     last_epoch = -1;
@@ -314,6 +476,10 @@ module tb;
     logic    matched;
     int      ep;
     status_e want;
+    longint  conv;
+    int      rule;
+    int      hit;
+    real     x_ns;
 
     n_stamps++;
     if (exp_q.size() == 0) begin
@@ -324,11 +490,10 @@ module tb;
     if (stamp.num != e.num) fail($sformatf("stamp number %0d, expected %0d", stamp.num, e.num));
     if (cyc != e.cyc + STAMP_LAT) fail($sformatf("stamp latency %0d", cyc - e.cyc));
     if (stamp_invalid != (stamp.status == STAT_INVALID)) fail("stamp_invalid mismatch");
-    ep = int'(stamp.epoch);
-    if (ep != epoch_hist[e.cyc+CONV_AT]) begin
-      fail($sformatf(
-           "epoch %0d, triple of cycle %0d has %0d", ep, e.cyc + CONV_AT, epoch_hist[e.cyc+CONV_AT]
-           ));
+    ep   = int'(stamp.epoch);
+    conv = e.cyc + CONV_AT - HIST_LAG;
+    if (ep != epoch_hist[conv]) begin
+      fail($sformatf("epoch %0d, set of edge %0d has %0d", ep, conv, epoch_hist[conv]));
     end
 
     case (stamp.status)
@@ -344,17 +509,31 @@ module tb;
 
     total   = big_t'(stamp.sec) * NS_WRAP + big_t'({stamp.ns, stamp.frac});
     matched = 1'b0;
+    hit     = 0;
     for (int i = 0; i < int'(e.ncand); i++) begin
       want = status_e'(e.cand_status[i]);
+      x_ns = real'($signed(e.cand_x[i])) / X_SCALE;
+      rule = (want == STAT_INVALID) ? 0 : rate_rule(x_ns, conv);
+      if (rule == 1 || (rule == 2 && stamp.status == STAT_INVALID)) want = STAT_INVALID;
       if (stamp.status == want) begin
         if (want == STAT_INVALID) begin
           matched = 1'b1;
+          if (status_e'(e.cand_status[i]) != STAT_INVALID && rule == 1) begin
+            int across;
+            logic nb;
+            logic na;
+            rate_cover(x_ns, conv, across, nb, na);
+            if (x_ns > real'(conv) * PERIOD_NS) n_ahead++;
+            else if (real'(conv) * PERIOD_NS - x_ns >= WINDOW_NS) n_outside++;
+            else if (across > RATE_SEGS) n_horizon++;
+          end
         end else begin
-          expect_total = tod_off[ep] + big_t'($signed(e.cand_base[i])) - lat_e[ep] - asym_e[ep];
+          expect_total = tod_off[ep] + base_of(x_ns) - lat_e[ep] - asym_e[ep];
           diff = total - expect_total;
           if (diff < 0) diff = -diff;
           if (diff <= TOL_UNITS) begin
             matched = 1'b1;
+            hit     = i;
             if (longint'(diff) > max_err) max_err = longint'(diff);
           end else begin
             $display("  num %0d candidate %0d off by %0d units", e.num, i, diff);
@@ -377,9 +556,19 @@ module tb;
 
     if (stamp.status != STAT_INVALID && e.future) n_future++;
     if (e.check_fail && stamp.status == STAT_INVALID) n_check_invalid++;
-    if (stamp.status != STAT_INVALID && !e.future) begin
-      if (stamp.sec < sec_hist[e.cyc+CONV_AT]) n_borrow++;
-      if (stamp.sec > sec_hist[e.cyc+CONV_AT]) n_carry++;
+    if (e.wild) n_wild++;
+    if (stamp.status != STAT_INVALID) begin
+      int   across;
+      logic nb;
+      logic na;
+      rate_cover(real'($signed(e.cand_x[hit])) / X_SCALE, conv, across, nb, na);
+      if (across > 0) n_across++;
+      if (nb) n_near_before++;
+      if (na) n_near_after++;
+    end
+    if (stamp.status != STAT_INVALID && !e.future && !e.wild) begin
+      if (stamp.sec < sec_hist[conv]) n_borrow++;
+      if (stamp.sec > sec_hist[conv]) n_carry++;
       if (ep == last_epoch && total < last_total) fail("stamp decreased within an epoch");
       last_epoch = ep;
       last_total = total;
@@ -565,14 +754,39 @@ module tb;
           st = STAT_VALID;
         end
         e.cand_status[ncand] = 2'(st);
-        e.cand_base[ncand] = origin_tb +
-            64'(to_units(t_start - (set_present[s] ? set_off[s][k] : 0.0) + real'(k) * AGG_NS));
+        e.cand_x[ncand] = 64'(longint'(
+            (t_start - (set_present[s] ? set_off[s][k] : 0.0) + real'(k) * AGG_NS) * X_SCALE));
         ncand++;
       end
     end
+    // the tracker of the next cycle moves the start to a chosen instant
     if (it.wild) begin
-      ncand            = 1;
-      e.cand_status[0] = 2'(STAT_INVALID);
+      real    x0;
+      real    target;
+      real    jitter;
+      longint conv;
+      x0     = real'($signed(e.cand_x[0])) / X_SCALE;
+      conv   = cyc + CONV_AT - HIST_LAG;
+      jitter = (real'($urandom % 4001) / 1000.0 - 2.0) * PERIOD_NS;
+      case (wild_kind)
+        1: target = real'(conv) * PERIOD_NS + jitter;
+        2: target = real'(conv) * PERIOD_NS - WINDOW_NS + jitter;
+        3: begin
+          target = x0;
+          for (int i = chg_edge.size() - 1; i >= 0; i--) begin
+            if (chg_edge[i] <= cyc && ($urandom % 3 != 0 || i == 0)) begin
+              target = real'(chg_edge[i]) * PERIOD_NS + jitter;
+              break;
+            end
+          end
+        end
+        default: target = x0 + 2.0 ** 31 / TB_SCALE;
+      endcase
+      wild_shift_ns = target - x0;
+      for (int i = 0; i < ncand; i++) begin
+        e.cand_x[i] = 64'($signed(e.cand_x[i]) + longint'(wild_shift_ns * X_SCALE));
+      end
+      e.wild = 1'b1;
     end
     e.ncand     = 2'(ncand);
     e.phys      = 2'(p);
@@ -663,9 +877,12 @@ module tb;
     cyc = cyc + 1;
     if (cyc >= MAX_CYC) $fatal(1, "watchdog: test did not finish");
 
-    // time base and time of day
-    e40   = e40 + 88'(RATE_NOMINAL);
-    t_now = time_of(e40);
+    // nominal time, time base and applied rate
+    n40   = n40 + 88'(RATE_NOMINAL);
+    e40   = e40 + 88'(rate_now);
+    t_now = time_of(n40);
+    e40_hist[cyc] = e40;
+    next_rate();
 
     start_valid <= 1'b0;
     mrk_valid   <= 1'b0;
@@ -701,13 +918,17 @@ module tb;
 
     begin
       big_t total;
+      tod_t now;
       total = big_t'(e40[87:24]) + tod_off[epoch];
-      tod.tb    <= e40[87:24];
-      tod.sec   <= SEC_W'(total / NS_WRAP);
-      {tod.ns, tod.frac} <= (NS_W + FRAC_W)'(total % NS_WRAP);
-      tod.epoch <= EPOCH_W'(epoch);
+      now.tb    = e40[87:24];
+      now.sec   = SEC_W'(total / NS_WRAP);
+      {now.ns, now.frac} = (NS_W + FRAC_W)'(total % NS_WRAP);
+      now.epoch = EPOCH_W'(epoch);
+      tod <= now;
       epoch_hist[cyc] = epoch;
       sec_hist[cyc]   = longint'(total / NS_WRAP);
+      build_hist(cyc, now);
+      hist <= hist_rec[(cyc > HIST_LAG) ? cyc - HIST_LAG : 1];
     end
 
     port_cfg.latency <= cfg_latency;
@@ -739,12 +960,15 @@ module tb;
       fresh_valid = 1'b0;
     end
 
-    // a tracker estimate a second away from the time base, seen only by the
-    // start record of the previous cycle
+    // a tracker estimate moved by a chosen span, seen only by the start
+    // record of the previous cycle
     if (wild_next) begin
       for (int p = 0; p < LANES; p++) begin
-        trk[p].t_last <= origin_tb + 64'(to_units(t_now)) + 64'h0000_8000_0000_0000;
-        trk[p].c_last <= CYCLE_W'(0);
+        real    edge_time;
+        longint count;
+        count     = longint'($floor((t_now - SYNC_NS - phase_p[p]) / (64.0 * ui_p[p])));
+        edge_time = phase_p[p] + real'(count) * 64.0 * ui_p[p];
+        trk[p].t_last <= origin_tb + 64'(to_units(edge_time + wild_shift_ns));
       end
       wild_next = 1'b0;
     end
@@ -788,10 +1012,18 @@ module tb;
       if (future_start) begin
         item_t  it;
         longint b;
-        it      = '0;
-        it.lane = 5'($urandom % PCS_LANES);
-        b       = next_round;
-        while (lane_time(int'(it.lane), b) < t_now + 10.0) b++;
+        it = '0;
+        // the start must still lie before the edge that converts it
+        for (int tries = 0; tries < 40; tries++) begin
+          int k;
+          k = int'($urandom % PCS_LANES);
+          b = next_round;
+          while (lane_time(k, b) < t_now - 1.0) b++;
+          it.lane = 5'(k);
+          if (lane_time(k, b) - (set_present[0] ? set_off[0][k] : 0.0) + real'(k) * AGG_NS
+              < t_now + real'(CONV_AT - HIST_LAG - 1) * PERIOD_NS)
+            break;
+        end
         it.round     = b;
         it.depth     = DEPTH_W'(lane_depth(int'(it.lane), b));
         future_start = 1'b0;
@@ -855,7 +1087,10 @@ module tb;
 
     // time base 3 us below 2^32 ns, time of day 6 us below a second
     origin_tb = 64'h0001_0000_0000_0000 - 64'(to_units(3000.0));
-    e40 = 88'(origin_tb) << 24;
+    n40 = 88'(origin_tb) << 24;
+    e40 = n40;
+    e40_hist[0]  = e40;
+    rate_hist[0] = RATE_NOMINAL;
     t_now = 0.0;
     epoch = 5;
     tod_off[epoch] = big_t'(64'hFFFF_FFFF) * NS_WRAP + big_t'(to_units(1.0e9 - 6000.0)) -
@@ -876,6 +1111,7 @@ module tb;
 
     port_cfg     = '0;
     tod          = '0;
+    hist         = '0;
     trk          = '0;
     trk_reacq    = '0;
     aligned      = 1'b0;
@@ -972,6 +1208,28 @@ module tb;
     aligned_set = 1'b1;
     wait_cycles(1000);
 
+    // rate changes at random edges, and starts moved next to a change, the
+    // converting edge or the start of the window
+    rate_mode = 1;
+    rate_next = cyc + 1;
+    repeat (60) begin
+      wait_cycles(60);
+      wild_kind  = 1 + int'($urandom % 3);
+      wild_start = 1'b1;
+    end
+
+    // bursts of five to eight changes, far inside the window
+    rate_mode  = 2;
+    burst_left = 0;
+    rate_next  = cyc + 1;
+    repeat (60) begin
+      wait_cycles(60);
+      wild_kind  = 1 + int'($urandom % 3);
+      wild_start = 1'b1;
+    end
+    rate_mode = 0;
+    wild_kind = 0;
+
     // core reset in mid-traffic, then a start in the first cycle after it
     reset_left   = 6;
     future_start = 1'b1;
@@ -988,6 +1246,12 @@ module tb;
     if (n_ofs_chk < 1000) fail("offset registers were rarely checked");
     if (n_future < 2) fail("too few stamps with a negative count were checked");
     if (n_check_invalid < 1) fail("no stamp was invalid by the offset check alone");
+    if (n_across < 300) fail("too few stamps across a change of rate");
+    if (n_near_before < 3) fail("too few starts just before a change");
+    if (n_near_after < 3) fail("too few starts just after a change");
+    if (n_horizon < 3) fail("too few starts behind the horizon");
+    if (n_outside < 3) fail("too few starts outside the window");
+    if (n_ahead < 3) fail("too few starts after the converting edge");
 
     $display("stamps %0d: valid %0d, degraded %0d, invalid %0d", n_stamps, n_valid, n_degraded,
              n_invalid);
@@ -995,6 +1259,10 @@ module tb;
              n_carry, n_epochs, n_zstep, max_err);
     $display("negative counts %0d, offset check failures %0d, offset register checks %0d",
              n_future, n_check_invalid, n_ofs_chk);
+    $display("changes %0d, across %0d, just before %0d, just after %0d, moved starts %0d",
+             chg_edge.size(), n_across, n_near_before, n_near_after, n_wild);
+    $display("invalid behind the horizon %0d, outside the window %0d, ahead %0d", n_horizon,
+             n_outside, n_ahead);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
