@@ -1081,14 +1081,16 @@ drives the edge-time adders of every lane.
 --------------------
 
 ``mtsu_stamp`` turns the tag of every start record into a time-of-day stamp.
-It maps lane tags onto the time base with the tracker state of the lane that
-carried them, removes the deskew offset of the start's PCS lane measured from
-the last marker round, places the start at its position in the aggregate
-stream, subtracts the port latency and asymmetry and converts the result to
-time of day. One instance serves each port. It is split into
+It maps lane tags onto the nominal time N with the tracker state of the lane
+that carried them, removes the deskew offset of the start's PCS lane measured
+from the last marker round and places the start at its position in the
+aggregate stream. It then maps that instant to the time base through the
+history set (section 3.11), adds the port latency and asymmetry and converts
+the result to time of day. One instance serves each port. It is split into
 ``mtsu_stamp_map`` (mapping multiply), ``mtsu_stamp_offsets`` (marker rounds
-and the offset set), ``mtsu_stamp_convert`` (latency, asymmetry and time of
-day) and ``mtsu_stamp_add`` (two-stage adder in 24-bit segments).
+and the offset set), ``mtsu_stamp_convert`` (window, horizon, selection of
+the change, latency, asymmetry and time of day), ``mtsu_stamp_scale`` (span
+times rate) and ``mtsu_stamp_add`` (two-stage adder in 24-bit segments).
 
 The following table lists the ports.
 
@@ -1096,7 +1098,8 @@ The following table lists the ports.
 Port              Direction Meaning
 ================= ========= =====================================================
 ``port_cfg``      in        ``latency`` and ``asym``, signed tb units
-``tod``           in        Time-of-day triple and epoch
+``tod``           in        Time-of-day bus, not read (``hist`` carries its copy)
+``hist``          in        History set (``rate_hist_t``)
 ``trk[3:0]``      in        Tracker estimate and status of each physical lane
 ``trk_reacq``     in        Acquisition restart pulse of each tracker
 ``aligned``       in        Deskew alignment
@@ -1117,7 +1120,8 @@ Port              Direction Meaning
 ~~~~~~~~~~~~~~~~~~~~~~
 
 All values below are integers in tb units (ns with 16 fraction bits) unless
-stated. A tag (c, j) on physical lane p is mapped with that lane's tracker
+stated. The trackers fit lane edges to N, so ``t_last`` and ``ui`` lie on the
+N scale. A tag (c, j) on physical lane p is mapped with that lane's tracker
 state (``t_last``, ``c_last``, ``ui``) as
 
 * n = (64 (``c_last`` − c) − j) mod 2^22, read as a signed 22-bit number,
@@ -1131,24 +1135,37 @@ the offset of lane k is O_k = M_k − min(M_0 .. M_19), formed from differences
 taken modulo 2^32. The earliest marker belongs to the fastest physical lane,
 so the offsets do not depend on which physical lane carries which PCS lane.
 
-For a start on PCS lane k with mapped time M, the stamp in the time base is
+For a start on PCS lane k with mapped time M, the instant of the start on the
+N scale is
 
-  S = M − O_k + k × ``AGG_BLOCK_TB`` − ``latency`` − ``asym``.
+  X = M − O_k + k × ``AGG_BLOCK_TB``,
 
-S equals W(r) + k × 640 ps − ``latency`` − ``asym``, where W(r) is the
-earliest time at which the first bit of any lane's block of the start's round
-crossed the PMA.
+which equals W(r) + k × 0.368 T on that scale, where W(r) is the earliest
+time at which the first bit of any lane's block of the start's round crossed
+the PMA. The conversion uses the history set named in section 4.6.4, for
+edge n, with the triple (E, sec, ns, frac, epoch) of its ``tod``. All spans
+below are taken modulo 2^32 and read signed. With D = ``nom`` − X, the
+stamp is invalid when D < 0 or D ≥ 2^29, or when ``horizon_valid`` is set
+and ``horizon`` − X > 0. Otherwise let b be the highest i with
+``seg[i].valid`` and ``seg[i].nom`` − X > 0. The age is
 
-With the triple (E, sec, ns, frac, epoch) named in section 4.6.4, the age is
-A = E − S (mod 2^64, read signed) and R = ns × 2^16 + frac − A. The stamp is
+* A = (E − ``seg[b].tb``) + ⌊(``seg[b].nom`` − X) × ``seg[b].rho`` / 2^28⌋
+  + ``latency`` + ``asym`` when such a change exists,
+* A = ⌊D × ``rho`` / 2^28⌋ + ``latency`` + ``asym`` otherwise,
+
+where E − ``seg[b].tb`` is taken from the low 32 bits. The product is
+truncated, and it and the truncated ρ each leave less than 2^−28 of the span,
+at most 2 tb units in the window. With R = ns × 2^16 + frac − A, the stamp is
 
 * sec − 1 and R + 10^9 × 2^16 when R < 0,
 * sec + 1 and R − 10^9 × 2^16 when R ≥ 10^9 × 2^16,
 * sec and R otherwise,
 
 with ``ns`` = R / 2^16, ``frac`` = R mod 2^16 and the epoch of the triple.
-An age outside [−2^45, 2^45) (about ±0.54 s) makes the stamp invalid.
-The stamp number is the start record's number.
+The stamp number is the start record's number. Because ``nom`` holds only
+the low 32 bits of N, an instant that lies a multiple of 2^32 tb units
+(65.5 µs) from the window reads as inside it. A tracker estimate that far
+from N is not expected while the tracker is acquired.
 
 4.6.2 Mapping
 ~~~~~~~~~~~~~
@@ -1219,10 +1236,23 @@ Event                                               Cycle
 =================================================== ================
 Tracker state sampled                               s + 1
 Offset set read                                     s + 9
-Time-of-day triple used for the conversion          s + 10
-Stamp valid                                         s + 17
-Clear events that make the stamp invalid            s to s + 16
+History set used for the conversion                 s + 10
+Stamp valid                                         s + 24
+Clear events that make the stamp invalid            s to s + 23
 =================================================== ================
+
+The conversion takes 13 cycles. The history set is registered on entry, and
+the first stage forms the six spans from X to ``nom``, to each ``seg[i].nom``
+and to ``horizon`` in carry-save form, while the time base elapsed since each
+change is added in parallel. The spans are added in the next two stages. The
+window, horizon and change tests are sign and zero tests of the spans, and
+each has its own stage ahead of the selection, because 32-bit compares and
+the loads behind them did not fit one cycle at the slow corner in this unit
+(section 4.6.3). ``mtsu_stamp_scale`` registers copies of the selected span
+and rate, one for each segment of the other, forms 33 partial products of 11
+by 3 bits, reduces them with the elapsed time, the latency and the asymmetry
+in two carry-save stages (four levels each) and adds the result in two. The
+last three stages are the wrap adds and the selection of the stamp.
 
 Stamps therefore leave in start order, one per start record. A new offset set
 is used by every start record received at least 64 cycles after the last
@@ -1235,8 +1265,8 @@ between, and by no start record received before that word.
 The applied ``latency`` and ``asym`` reset to zero. When ``port_cfg`` holds
 values that differ from the last requested ones, ``zstep_req`` pulses in the
 next cycle and the values become pending. They apply to every stamp converted
-with a triple whose epoch first appeared on ``tod`` in or after the cycle in
-which the new values were first present. Every stamp that uses new values is
+with a history set whose epoch first appeared on ``hist`` in or after the
+cycle in which the new values were first present. Every stamp that uses new values is
 therefore in a new epoch, and stamps within one epoch never decrease. No
 drain of the pipeline is needed.
 
@@ -1249,8 +1279,9 @@ The following table gives the stamp status, checked from the top.
 Status     Condition
 ========== ==============================================================
 invalid    Tracker not acquired, no set held, set invalid, coarse check
-           of the lane failed, depth check failed, ``start.fault``, age out
-           of range, or a clear event while the start was in flight
+           of the lane failed, depth check failed, ``start.fault``, start
+           outside the window of the history set or before its horizon
+           (section 4.6.1), or a clear event while the start was in flight
 degraded   Tracker degraded or set degraded
 valid      Otherwise
 ========== ==============================================================
@@ -1264,28 +1295,39 @@ a 1.739 ns clock, with ideal clocks.
 ========================= ===============
 Quantity                  Value
 ========================= ===============
-Cells                     20,272
-Area                      3,600 µm²
-Worst setup slack         +34 ps
+Cells                     31,225
+Area                      5,660 µm²
+Worst setup slack         +69 ps
 Worst hold slack (fast)   +22 ps
 ========================= ===============
+
+The worst setup path ends in the final add of the mapping multiply. The
+final add of ``mtsu_stamp_scale`` follows at +85 ps.
 
 4.6.8 Unit test
 ~~~~~~~~~~~~~~~
 
 ``dv/unit/tb_stamp.sv`` drives four lane clocks at +87 ppm with known phases,
-an exact tracker model, 20 PCS lanes with random skew up to 64 blocks and a
-time-of-day model with steps. It computes every expected stamp in real
-arithmetic from section 4.6.1 and compares it within 131 tb units (2 ps).
+an exact tracker model on the N scale, 20 PCS lanes with random skew up to 64
+blocks and a time-of-day model with steps. Its own model of the history set,
+written from section 3.11, drives ``hist`` two cycles behind ``tod``. The
+applied rate changes by random amounts up to the largest rate limit, once
+early on and then at random edges and in bursts of five to eight changes.
+The testbench computes every expected stamp in real arithmetic from the
+interface specification (section 7.5), integrating the applied rate edge by
+edge, takes the status from section 7.6 and compares the stamp within 131 tb
+units (2 ps).
 It covers a start in the first cycle after each reset, a core reset in
 mid-traffic, latency and asymmetry changes under heavy traffic, time steps
 between start and conversion, a seconds rollover with borrow and, with a
 negative latency, with carry, a degraded and an unacquired tracker, every
 clear event, a marker parity error, a failed coarse check, a failed depth
-check, a start fault, a negative count, an age out of range, two marker
-rounds in a row and a second lane assignment. The largest error seen was
-3 tb units (46 fs), over every seed run in both simulators and in runs from a
-random initial state.
+check, a start fault, a negative count, two marker rounds in a row and a
+second lane assignment. Starts are also moved, through the tracker estimate,
+to within two cycles of a change of rate, of the converting edge and of the
+start of the window, and far ahead of the converting edge. The largest
+error was 4 tb units (61 fs), over seeds 1 to 6 in Verilator from a random
+initial state and seeds 1 to 3 in the four-state simulator.
 
 4.7 Frame output
 ----------------
