@@ -1154,8 +1154,9 @@ and ``horizon`` − X > 0. Otherwise let b be the highest i with
 * A = ⌊D × ``rho`` / 2^28⌋ + ``latency`` + ``asym`` otherwise,
 
 where E − ``seg[b].tb`` is taken from the low 32 bits. The product is
-truncated, and it and the truncated ρ each leave less than 2^−28 of the span,
-at most 2 tb units in the window. With R = ns × 2^16 + frac − A, the stamp is
+truncated to whole tb units. Together with the truncation of ρ, which is
+less than 2^−28 of the span, the error stays below 3 tb units in the window.
+With R = ns × 2^16 + frac − A, the stamp is
 
 * sec − 1 and R + 10^9 × 2^16 when R < 0,
 * sec + 1 and R − 10^9 × 2^16 when R ≥ 10^9 × 2^16,
@@ -1245,10 +1246,10 @@ The conversion takes 13 cycles. The history set is registered on entry, and
 the first stage forms the six spans from X to ``nom``, to each ``seg[i].nom``
 and to ``horizon`` in carry-save form, while the time base elapsed since each
 change is added in parallel. The spans are added in the next two stages. The
-window, horizon and change tests are sign and zero tests of the spans, and
-each has its own stage ahead of the selection, because 32-bit compares and
-the loads behind them did not fit one cycle at the slow corner in this unit
-(section 4.6.3). ``mtsu_stamp_scale`` registers copies of the selected span
+window, horizon and change tests are sign and zero tests of the spans. They
+take a stage of their own between the adds and the selection, because 32-bit
+compares and the loads behind them did not fit one cycle at the slow corner
+in this unit (section 4.6.3). ``mtsu_stamp_scale`` registers copies of the selected span
 and rate, one for each segment of the other, forms 33 partial products of 11
 by 3 bits, reduces them with the elapsed time, the latency and the asymmetry
 in two carry-save stages (four levels each) and adds the result in two. The
@@ -1266,9 +1267,9 @@ The applied ``latency`` and ``asym`` reset to zero. When ``port_cfg`` holds
 values that differ from the last requested ones, ``zstep_req`` pulses in the
 next cycle and the values become pending. They apply to every stamp converted
 with a history set whose epoch first appeared on ``hist`` in or after the
-cycle in which the new values were first present. Every stamp that uses new values is
-therefore in a new epoch, and stamps within one epoch never decrease. No
-drain of the pipeline is needed.
+cycle in which the new values were first present. Every stamp that uses new
+values is therefore in a new epoch, and stamps within one epoch never
+decrease. No drain of the pipeline is needed.
 
 4.6.6 Status
 ~~~~~~~~~~~~
