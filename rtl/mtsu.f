@@ -23,6 +23,7 @@ rtl/mtsu_lane_tracker.sv
 rtl/mtsu_stamp_add.sv
 rtl/mtsu_stamp_map.sv
 rtl/mtsu_stamp_offsets.sv
+rtl/mtsu_stamp_scale.sv
 rtl/mtsu_stamp_convert.sv
 rtl/mtsu_stamp.sv
 rtl/mtsu_frame_fcs.sv
@@ -32,6 +33,7 @@ rtl/mtsu_frame_reader.sv
 rtl/mtsu_frame_out.sv
 rtl/mtsu_tod_pps.sv
 rtl/mtsu_tod.sv
+rtl/mtsu_rate_hist.sv
 rtl/mtsu_axil_slave.sv
 rtl/mtsu_ref_edge.sv
 rtl/mtsu_ref_cal.sv
