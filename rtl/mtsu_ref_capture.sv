@@ -20,7 +20,6 @@ module mtsu_ref_capture
     input logic                  cal_abort,
     input mbx_req_t              mbx,
     input tod_t                  tod,
-    input logic     [RATE_W-1:0] rate,
     input logic     [RATE_W-1:0] rate_tb,
 
     output logic        pps_smp_valid,
@@ -70,24 +69,31 @@ module mtsu_ref_capture
   logic [  TB_W-1:0] edge_tb_rise;
   logic [  TB_W-1:0] edge_tb_fall_early;
   logic [  TB_W-1:0] edge_tb_fall_late;
+  logic [RATE_W-1:0] edge_rate_rise;
+  logic [RATE_W-1:0] edge_rate_fall_early;
+  logic [RATE_W-1:0] edge_rate_fall_late;
   logic              edge_fall_seen;
   logic              level;
   logic [  TB_W-1:0] tb_late;
 
   mtsu_ref_edge u_edge (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .pps_in            (pps_in),
-      .pps_code_in       (pps_code_in),
-      .tb                (tod.tb),
-      .edge_valid        (edge_valid),
-      .edge_code         (edge_code),
-      .edge_tb_rise      (edge_tb_rise),
-      .edge_tb_fall_early(edge_tb_fall_early),
-      .edge_tb_fall_late (edge_tb_fall_late),
-      .edge_fall_seen    (edge_fall_seen),
-      .level             (level),
-      .tb_late           (tb_late)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pps_in              (pps_in),
+      .pps_code_in         (pps_code_in),
+      .tb                  (tod.tb),
+      .rate_tb             (rate_tb),
+      .edge_valid          (edge_valid),
+      .edge_code           (edge_code),
+      .edge_tb_rise        (edge_tb_rise),
+      .edge_tb_fall_early  (edge_tb_fall_early),
+      .edge_tb_fall_late   (edge_tb_fall_late),
+      .edge_rate_rise      (edge_rate_rise),
+      .edge_rate_fall_early(edge_rate_fall_early),
+      .edge_rate_fall_late (edge_rate_fall_late),
+      .edge_fall_seen      (edge_fall_seen),
+      .level               (level),
+      .tb_late             (tb_late)
   );
 
   // ==========================================================================
@@ -119,17 +125,19 @@ module mtsu_ref_capture
   );
 
   mtsu_ref_stamp u_stamp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (open),
-      .tb_rise      (edge_tb_rise),
-      .tb_fall_early(edge_tb_fall_early),
-      .tb_fall_late (edge_tb_fall_late),
-      .fall_seen    (edge_fall_seen),
-      .rate         (rate),
-      .frac         (frac),
-      .capture_valid(capture_valid),
-      .capture      (capture)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (open),
+      .tb_rise        (edge_tb_rise),
+      .tb_fall_early  (edge_tb_fall_early),
+      .tb_fall_late   (edge_tb_fall_late),
+      .fall_seen      (edge_fall_seen),
+      .rate_rise      (edge_rate_rise),
+      .rate_fall_early(edge_rate_fall_early),
+      .rate_fall_late (edge_rate_fall_late),
+      .frac           (frac),
+      .capture_valid  (capture_valid),
+      .capture        (capture)
   );
 
   // ==========================================================================
@@ -283,10 +291,6 @@ module mtsu_ref_capture
   // deadlines run on whole nanoseconds
   logic unused_tod;
   assign unused_tod = ^{tb_late[TB_FRAC_W-1:0]};
-
-  // rate aligned with the time base, not yet read
-  logic unused_rate_tb;
-  assign unused_rate_tb = ^rate_tb;
 
   // ==========================================================================
   // Assertions

@@ -11,12 +11,16 @@ module mtsu_ref_edge
     input logic              pps_in,
     input logic [CODE_W-1:0] pps_code_in,
     input logic [  TB_W-1:0] tb,
+    input logic [RATE_W-1:0] rate_tb,
 
     output logic              edge_valid,
     output logic [CODE_W-1:0] edge_code,
     output logic [  TB_W-1:0] edge_tb_rise,
     output logic [  TB_W-1:0] edge_tb_fall_early,
     output logic [  TB_W-1:0] edge_tb_fall_late,
+    output logic [RATE_W-1:0] edge_rate_rise,
+    output logic [RATE_W-1:0] edge_rate_fall_early,
+    output logic [RATE_W-1:0] edge_rate_fall_late,
     output logic              edge_fall_seen,
     output logic              level,
     output logic [  TB_W-1:0] tb_late
@@ -64,7 +68,8 @@ module mtsu_ref_edge
   // With the edge before core edge n, a clean rising-path first sample at n
   // shows as rise_det in the cycle after edge n + 1, when tb_d1_q holds E(n).
   // The falling path shows its edge one cycle later for d < T/2, so it keeps
-  // both delays and the code decides between them.
+  // both delays and the code decides between them. Each copy of E(n) goes
+  // with R(n - 1), which rate_tb showed one cycle before E(n) on tb.
   logic              rise_prev_q;
   logic              fall_prev_q;
   logic              rise_det;
@@ -74,6 +79,12 @@ module mtsu_ref_edge
   logic [  TB_W-1:0] tb_rise_q;
   logic [  TB_W-1:0] tb_fall_early_q;
   logic [  TB_W-1:0] tb_fall_late_q;
+  logic [RATE_W-1:0] rate_d1_q;
+  logic [RATE_W-1:0] rate_d2_q;
+  logic [RATE_W-1:0] rate_d3_q;
+  logic [RATE_W-1:0] rate_rise_q;
+  logic [RATE_W-1:0] rate_fall_early_q;
+  logic [RATE_W-1:0] rate_fall_late_q;
   logic              fall_seen_q;
   logic [ ALIGN-1:0] rise_sr_q;
   logic [ ALIGN-1:0] level_sr_q;
@@ -84,31 +95,43 @@ module mtsu_ref_edge
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rise_prev_q     <= 1'b1;
-      fall_prev_q     <= 1'b1;
-      tb_d1_q         <= '0;
-      tb_d2_q         <= '0;
-      tb_rise_q       <= '0;
-      tb_fall_early_q <= '0;
-      tb_fall_late_q  <= '0;
-      fall_seen_q     <= 1'b0;
-      rise_sr_q       <= '0;
-      level_sr_q      <= '1;
-      code_q          <= '0;
+      rise_prev_q       <= 1'b1;
+      fall_prev_q       <= 1'b1;
+      tb_d1_q           <= '0;
+      tb_d2_q           <= '0;
+      tb_rise_q         <= '0;
+      tb_fall_early_q   <= '0;
+      tb_fall_late_q    <= '0;
+      rate_d1_q         <= '0;
+      rate_d2_q         <= '0;
+      rate_d3_q         <= '0;
+      rate_rise_q       <= '0;
+      rate_fall_early_q <= '0;
+      rate_fall_late_q  <= '0;
+      fall_seen_q       <= 1'b0;
+      rise_sr_q         <= '0;
+      level_sr_q        <= '1;
+      code_q            <= '0;
     end else begin
       rise_prev_q <= rise_sync;
       fall_prev_q <= fall_sync;
       tb_d1_q     <= tb;
       tb_d2_q     <= tb_d1_q;
+      rate_d1_q   <= rate_tb;
+      rate_d2_q   <= rate_d1_q;
+      rate_d3_q   <= rate_d2_q;
       rise_sr_q   <= {rise_sr_q[ALIGN-2:0], rise_det};
       level_sr_q  <= {level_sr_q[ALIGN-2:0], rise_sync};
 
       if (rise_det) begin
-        tb_rise_q <= tb_d1_q;
+        tb_rise_q   <= tb_d1_q;
+        rate_rise_q <= rate_d2_q;
       end
       if (fall_det) begin
-        tb_fall_early_q <= tb_d1_q;
-        tb_fall_late_q  <= tb_d2_q;
+        tb_fall_early_q   <= tb_d1_q;
+        tb_fall_late_q    <= tb_d2_q;
+        rate_fall_early_q <= rate_d2_q;
+        rate_fall_late_q  <= rate_d3_q;
       end
 
       // falling-path report of this edge, in the detection cycle or the next
@@ -126,14 +149,17 @@ module mtsu_ref_edge
     end
   end
 
-  assign edge_valid         = rise_sr_q[ALIGN-1];
-  assign edge_code          = code_q;
-  assign edge_tb_rise       = tb_rise_q;
-  assign edge_tb_fall_early = tb_fall_early_q;
-  assign edge_tb_fall_late  = tb_fall_late_q;
-  assign edge_fall_seen     = fall_seen_q;
-  assign level              = level_sr_q[ALIGN-1];
-  assign tb_late            = tb_d2_q;
+  assign edge_valid           = rise_sr_q[ALIGN-1];
+  assign edge_code            = code_q;
+  assign edge_tb_rise         = tb_rise_q;
+  assign edge_tb_fall_early   = tb_fall_early_q;
+  assign edge_tb_fall_late    = tb_fall_late_q;
+  assign edge_rate_rise       = rate_rise_q;
+  assign edge_rate_fall_early = rate_fall_early_q;
+  assign edge_rate_fall_late  = rate_fall_late_q;
+  assign edge_fall_seen       = fall_seen_q;
+  assign level                = level_sr_q[ALIGN-1];
+  assign tb_late              = tb_d2_q;
 
   // ==========================================================================
   // Assertions

@@ -13,7 +13,9 @@ module mtsu_ref_stamp
     input logic [  TB_W-1:0] tb_fall_early,
     input logic [  TB_W-1:0] tb_fall_late,
     input logic              fall_seen,
-    input logic [RATE_W-1:0] rate,
+    input logic [RATE_W-1:0] rate_rise,
+    input logic [RATE_W-1:0] rate_fall_early,
+    input logic [RATE_W-1:0] rate_fall_late,
 
     // table fraction, valid in the cycle after start
     input logic [CALF_W-1:0] frac,
@@ -59,6 +61,9 @@ module mtsu_ref_stamp
   logic      [  TB_W-1:0] tb_fall_early_q;
   logic      [  TB_W-1:0] tb_fall_late_q;
   logic                   fall_seen_q;
+  logic      [RATE_W-1:0] rate_rise_q;
+  logic      [RATE_W-1:0] rate_fall_early_q;
+  logic      [RATE_W-1:0] rate_fall_late_q;
   logic      [RATE_W-1:0] rate_q;
   logic      [CALF_W-1:0] mbits_q;
   logic      [ BIT_W-1:0] bit_q;
@@ -91,40 +96,50 @@ module mtsu_ref_stamp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_q            <= ST_IDLE;
-      tb_rise_q       <= '0;
-      tb_fall_early_q <= '0;
-      tb_fall_late_q  <= '0;
-      fall_seen_q     <= 1'b0;
-      rate_q          <= '0;
-      mbits_q         <= '0;
-      bit_q           <= '0;
-      sum_q           <= '0;
-      carry_q         <= '0;
-      edge_tb_q       <= '0;
-      round_q         <= '0;
-      prod_q          <= '0;
-      sub_lo_q        <= '0;
-      sub_mid_q       <= '0;
-      capture_q       <= '0;
-      capture_valid_q <= 1'b0;
+      st_q              <= ST_IDLE;
+      tb_rise_q         <= '0;
+      tb_fall_early_q   <= '0;
+      tb_fall_late_q    <= '0;
+      fall_seen_q       <= 1'b0;
+      rate_rise_q       <= '0;
+      rate_fall_early_q <= '0;
+      rate_fall_late_q  <= '0;
+      rate_q            <= '0;
+      mbits_q           <= '0;
+      bit_q             <= '0;
+      sum_q             <= '0;
+      carry_q           <= '0;
+      edge_tb_q         <= '0;
+      round_q           <= '0;
+      prod_q            <= '0;
+      sub_lo_q          <= '0;
+      sub_mid_q         <= '0;
+      capture_q         <= '0;
+      capture_valid_q   <= 1'b0;
     end else if (start) begin
-      st_q            <= ST_LOOKUP;
-      tb_rise_q       <= tb_rise;
-      tb_fall_early_q <= tb_fall_early;
-      tb_fall_late_q  <= tb_fall_late;
-      fall_seen_q     <= fall_seen;
-      rate_q          <= rate;
-      capture_valid_q <= 1'b0;
+      st_q              <= ST_LOOKUP;
+      tb_rise_q         <= tb_rise;
+      tb_fall_early_q   <= tb_fall_early;
+      tb_fall_late_q    <= tb_fall_late;
+      fall_seen_q       <= fall_seen;
+      rate_rise_q       <= rate_rise;
+      rate_fall_early_q <= rate_fall_early;
+      rate_fall_late_q  <= rate_fall_late;
+      capture_valid_q   <= 1'b0;
     end else begin
       unique case (st_q)
         ST_IDLE: ;
 
         ST_LOOKUP: begin
-          if (use_fall) begin
-            edge_tb_q <= frac[CALF_W-1] ? tb_fall_early_q : tb_fall_late_q;
+          if (use_fall && frac[CALF_W-1]) begin
+            edge_tb_q <= tb_fall_early_q;
+            rate_q    <= rate_fall_early_q;
+          end else if (use_fall) begin
+            edge_tb_q <= tb_fall_late_q;
+            rate_q    <= rate_fall_late_q;
           end else begin
             edge_tb_q <= tb_rise_q;
+            rate_q    <= rate_rise_q;
           end
           mbits_q <= frac;
           sum_q   <= '0;

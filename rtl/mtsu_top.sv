@@ -202,7 +202,6 @@ module mtsu_top
       .cal_abort    (cal_abort),
       .mbx          (mbx),
       .tod          (tod),
-      .rate         (rate),
       .rate_tb      (rate_tb),
       .pps_smp_valid(pps_smp_valid),
       .pps_smp      (pps_smp),

@@ -44,7 +44,7 @@ module tb;
   logic                     cal_abort;
   mbx_req_t                 mbx;
   tod_t                     tod;
-  logic        [RATE_W-1:0] rate;
+  logic        [RATE_W-1:0] rate_tb;
   logic                     pps_smp_valid;
   ref_sample_t              pps_smp;
   logic                     pps_smp_ready;
@@ -70,7 +70,7 @@ module tb;
       .cal_abort    (cal_abort),
       .mbx          (mbx),
       .tod          (tod),
-      .rate         (rate),
+      .rate_tb      (rate_tb),
       .pps_smp_valid(pps_smp_valid),
       .pps_smp      (pps_smp),
       .pps_smp_ready(pps_smp_ready),
@@ -85,10 +85,12 @@ module tb;
   // Time-of-day bus
   // ==========================================================================
 
-  // The time base keeps 40 fraction bits, of which the bus shows 16. The
-  // rate visible in cycle c is applied at edge c + RATE_LEAD. Time of day is
-  // the time base plus the sum of steps, in whole nanoseconds.
+  // The time base keeps 40 fraction bits, of which the bus shows 16. A rate
+  // set before edge c is applied from edge c + RATE_LEAD - 1 to the next,
+  // and rate_tb shows R(n) with the bus that shows E(n). Time of day is the
+  // time base plus the sum of steps, in whole nanoseconds.
   localparam longint unsigned RATE_NOM = 64'd1913166716271;  // 1.74 ns
+  localparam longint unsigned RATE_LIMIT_MAX = 64'hFFFF_FFFF;
 
   logic            [      87:0] e_full;
   longint unsigned              edge_n;
@@ -121,7 +123,7 @@ module tb;
     edge_n    = 0;
     t_edge    = 0.0;
     rate_next = RATE_W'(RATE_NOM);
-    rate      = RATE_W'(RATE_NOM);
+    rate_tb   = RATE_W'(RATE_NOM);
     step_sum  = 64'd7_000_000_123;
     step_next = step_sum;
     epoch     = '0;
@@ -138,8 +140,8 @@ module tb;
       step_sum = step_next;
       epoch    = epoch + 1'b1;
     end
-    rate <= rate_next;
-    tod  <= make_tod(e_full, step_sum, epoch);
+    rate_tb <= rate_at(edge_n + 1);
+    tod     <= make_tod(e_full, step_sum, epoch);
   end
 
   // ==========================================================================
@@ -411,6 +413,7 @@ module tb;
   int              n_fail;
   longint unsigned cycle;
   int              n_moved;
+  int              n_rate_pulses;
 
   task automatic fail(input string msg);
     $display("ERROR: %s (cycle %0d)", msg, cycle);
@@ -474,6 +477,25 @@ module tb;
     t = $realtime + (tb_ns - tb_now()) * T_CLK * (2.0 ** 40) / real'(rate_at(edge_n));
     t = T_HALF + T_CLK * $floor((t - T_HALF) / T_CLK + 0.5) + offset;
     pulse_at(t, width);
+  endtask
+
+  // A pulse at phase x of the cycle before the edge n that follows the
+  // time-base instant, with a change of the applied rate at edge n + lag, so
+  // R(n + lag - 1) differs from R(n + lag).
+  task automatic pulse_rate_change(input real tb_ns, input real x, input int lag,
+                                   input logic [RATE_W-1:0] rate_new);
+    real             t;
+    longint unsigned n;
+    longint unsigned set_edge;
+    t        = $realtime + (tb_ns - tb_now()) * T_CLK * (2.0 ** 40) / real'(rate_at(edge_n));
+    n        = edge_n + longint'($ceil((t - t_edge) / T_CLK));
+    t        = t_edge + real'(n - edge_n) * T_CLK - x * T_CLK;
+    set_edge = n + 64'(longint'(lag)) - 64'(RATE_LEAD);
+    while (edge_n < set_edge) @(negedge clk);
+    if (edge_n != set_edge) fail("rate change scheduled too late");
+    rate_next = rate_new;
+    pulse_at(t, 300.0);
+    n_rate_pulses++;
   endtask
 
   task automatic wait_cycles(input int n);
@@ -797,6 +819,7 @@ module tb;
   initial begin
     n_fail       = 0;
     n_moved      = 0;
+    n_rate_pulses = 0;
     latency_min  = 1e9;
     latency_max  = 0.0;
     cycle        = 0;
@@ -1000,6 +1023,24 @@ module tb;
     drain();
     check_counts("reset in calibration");
     expect_counts("reset in calibration", 3, 0, 0, 0, 0);
+
+    // Changes across the largest rate limit at the edges around a pulse on
+    // each path. The capture must use R(n - 1) exactly.
+    for (int lag = -2; lag <= 1; lag++) begin
+      for (int p = 0; p < 4; p++) begin
+        real phase;
+        logic [RATE_W-1:0] rate_new;
+        phase    = 0.12 + 0.76 * p / 3.0;
+        rate_new = (n_rate_pulses % 2 == 0) ? RATE_W'(RATE_NOM + RATE_LIMIT_MAX)
+                                             : RATE_W'(RATE_NOM - RATE_LIMIT_MAX);
+        pulse_rate_change(next_tb, phase + jitter(0.04), lag, rate_new);
+        next_tb += PERIOD;
+      end
+    end
+    drain();
+    rate_next = RATE_W'(RATE_NOM);
+    check_counts("rate changes at pulses");
+    expect_counts("rate changes at pulses", 19, 0, 0, 0, 0);
 
     // a mailbox commit in the first cycle after a reset
     core_reset(5);
