@@ -2022,7 +2022,7 @@ cal_start         in     logic              Start or restart a calibration
 cal_abort         in     logic              End a calibration, keep the table
 mbx               in     mbx_req_t          Mailbox commit with offset and number
 tod               in     tod_t              Time-of-day bus
-rate              in     [RATE_W-1:0]       Applied rate word
+rate_tb           in     [RATE_W-1:0]       R(n) in the cycle in which ``tod`` shows edge n
 pps_smp_valid     out    logic              PPS sample waiting
 pps_smp           out    ref_sample_t       Offset and captured instant C
 pps_smp_ready     in     logic              Servo takes the PPS sample
@@ -2077,19 +2077,23 @@ cycle), the rising path is used.
 4.10.3 Captured instant
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``mtsu_ref_stamp`` computes C = E(n) - f(c) x R(n) with the product rounded
-to the nearest time-base unit. The table read takes one cycle. The product
-of the 16-bit fraction and the 44-bit rate is formed one multiplier bit per
-cycle in carry-save form, so each cycle holds one row of full adders, and
-the halving of each step is exact because the carry vector carries twice
-its weight. Two cycles add the sum and carry vectors, and three cycles
+``mtsu_ref_stamp`` computes C = E(n) - f(c) x R(n - 1) with the product
+rounded to the nearest time-base unit. The table read takes one cycle. The
+product of the 16-bit fraction and the 44-bit rate is formed one multiplier
+bit per cycle in carry-save form, so each cycle holds one row of full
+adders, and the halving of each step is exact because the carry vector
+carries twice its weight. Two cycles add the sum and carry vectors, and three cycles
 subtract the product from E(n), one 24-bit segment each.
 
-R(n) is the ``rate`` input sampled when the capture starts. It leads the
-time base by 28 cycles (section 4.8), so it is the rate applied about 30
-cycles after edge n. A rate change inside that window shifts C by at most
-f(c) times the change, which is 0.35 ps for a change across the whole
-default rate limit, and it is not compensated.
+R(n - 1) is the rate of the interval that holds the pulse. It is taken from
+``rate_tb``, which shows R(n) with the timing of ``tod`` (section 3.11), so
+R(n - 1) is the value of the cycle before the one in which ``tod`` showed
+E(n). ``mtsu_ref_edge`` delays ``rate_tb`` by one to three cycles beside the
+time-base delays, and each detection copies the rate one cycle older than
+its copy of the time base, so every copy of E(n) in the table of section
+4.10.2 is held together with its R(n - 1). The stamp takes the three rates
+with the time-base copies at its start and selects the rate with the copy,
+so C follows its definition across every change of the applied rate.
 
 4.10.4 Validation
 ~~~~~~~~~~~~~~~~~
@@ -2242,7 +2246,8 @@ in the sign-off document, section 3.1.
 ~~~~~~~~~~~~~~~~~
 
 ``tb_ref_capture`` drives the time-of-day bus with its own 88-bit time base,
-the 28-cycle rate lead and steps, and a converter model whose code is that
+the 28-cycle rate lead and steps, ``rate_tb`` with the timing of the bus,
+and a converter model whose code is that
 of the true edge instant. An edge within 150 ps of a clock edge of either
 polarity is moved 200 ps across it at random, which stands for a
 synchronizer that resolved the other way. A model of section 8 of the
@@ -2276,6 +2281,10 @@ Mailbox                   Sequence 5, 6, 8, 9, 9, 10, an overwrite under
                           backpressure, a commit with EN clear, restart at 3
 Reset in train            Core reset with a candidate open, then a new train
 Reset in calibration      Core reset during counting, ideal table after it
+Rate changes at pulses    16 pulses, each with a change across the largest
+                          rate limit (2^32 - 1 units of 2^-40 ns either side
+                          of nominal) at edge n - 2, n - 1, n or n + 1, at
+                          phases that use each of the three sample copies
 Commit after reset        A mailbox commit in the first cycle after a reset
 ========================= =====================================================
 
