@@ -30,6 +30,7 @@ extern "C" {
 #define EPOCHS        65536
 #define FRAC_PER_NS   65536.0
 #define MAX_RATE_SEGMENTS 1024
+#define MAX_SKEW_STEPS 16
 #define TWO_PI        6.283185307179586
 
 #define HDR_DATA      2u
@@ -84,6 +85,12 @@ typedef struct {
   int asym;
 } offsets_t;
 
+/* skew that times one PCS lane's positions from a marker round on */
+typedef struct {
+  long long round;
+  int       skew;
+} skew_step_t;
+
 typedef struct {
   /* geometry */
   double    ppm;
@@ -94,6 +101,8 @@ typedef struct {
   double    jitter_ns;
   uint64_t  jitter_key;
   int       skew[MTSU_MODEL_PCS];
+  skew_step_t timing[MTSU_MODEL_PCS][MAX_SKEW_STEPS];
+  int       timing_count[MTSU_MODEL_PCS];
   int       pcs_phys[MTSU_MODEL_PCS];
   int       pcs_slot[MTSU_MODEL_PCS];
   int       slot_pcs[MTSU_MODEL_PHYS][MTSU_MODEL_SLOTS];
@@ -442,9 +451,62 @@ void mtsu_model_set_ppm(int port, double ppm)
   clock_noise(p);
 }
 
+static int port_running(const port_t *p)
+{
+  int l;
+
+  for (l = 0; l < MTSU_MODEL_PHYS; l++) {
+    if (p->word[l] != 0) {
+      return 1;
+    }
+  }
+  return p->next_round != 0;
+}
+
+/* A skew change while the port runs moves the lane's content from its next
+ * word on, but its positions keep the wire times of the skew in force at its
+ * last marker. The first marker that the lane sends under the new skew is
+ * the first position timed by it. */
+static void skew_change(port_t *p, int k, int bits)
+{
+  long long sent = (64LL * p->word[p->pcs_phys[k]] - p->pcs_slot[k] + MTSU_MODEL_SLOTS - 1) /
+                   MTSU_MODEL_SLOTS;
+  long long round = sent - bits;
+  int n = p->timing_count[k];
+
+  if (!port_running(p)) {
+    p->skew[k] = bits;
+    p->timing_count[k] = 0;
+    return;
+  }
+
+  round = round <= 0 ? 0 : (round + BLOCK_BITS - 1) / BLOCK_BITS;
+  round = ((round + model_interval - 1) / model_interval) * model_interval;
+  if (n == 0) {
+    p->timing[k][0].round = 0;
+    p->timing[k][0].skew = p->skew[k];
+    n = 1;
+  }
+
+  /* drop steps whose marker is still to be sent or is sent again */
+  while (n > 0 && (p->timing[k][n - 1].round * BLOCK_BITS + p->timing[k][n - 1].skew >= sent ||
+                   p->timing[k][n - 1].round >= round)) {
+    n--;
+  }
+  if (n == MAX_SKEW_STEPS) {
+    fprintf(stderr, "mtsu_model: more than %d skew changes on PCS lane %d\n",
+            MAX_SKEW_STEPS, k);
+    exit(2);
+  }
+  p->timing[k][n].round = round;
+  p->timing[k][n].skew = bits;
+  p->timing_count[k] = n + 1;
+  p->skew[k] = bits;
+}
+
 void mtsu_model_set_skew(int port, int pcs_lane, int bits)
 {
-  port_of(port, __func__)->skew[pcs_lane] = bits;
+  skew_change(port_of(port, __func__), pcs_lane, bits);
 }
 
 void mtsu_model_random_skew(int port, int max_blocks)
@@ -507,20 +569,41 @@ double mtsu_model_lane_phase(int port, int phys)
  * Wire time
  * ========================================================================== */
 
-static double block_time(const port_t *p, int k, long long round)
+static double skewed_time(const port_t *p, int k, long long round, int skew)
 {
-  long long n = 5LL * (round * BLOCK_BITS + p->skew[k]) + p->pcs_slot[k];
+  long long n = 5LL * (round * BLOCK_BITS + skew) + p->pcs_slot[k];
 
   return bit_time(p, p->pcs_phys[k], n);
 }
 
+/* wire time of a block of the lane's content, with its skew as it stands */
+static double block_time(const port_t *p, int k, long long round)
+{
+  return skewed_time(p, k, round, p->skew[k]);
+}
+
+/* wire time of a position, counted from the lane's last marker */
+static double position_time(const port_t *p, int k, long long round)
+{
+  int skew = p->skew[k];
+  int i;
+
+  for (i = p->timing_count[k] - 1; i >= 0; i--) {
+    if (round >= p->timing[k][i].round) {
+      skew = p->timing[k][i].skew;
+      break;
+    }
+  }
+  return skewed_time(p, k, round, skew);
+}
+
 static double round_time(const port_t *p, long long round)
 {
-  double w = block_time(p, 0, round);
+  double w = position_time(p, 0, round);
   int k;
 
   for (k = 1; k < MTSU_MODEL_PCS; k++) {
-    double t = block_time(p, k, round);
+    double t = position_time(p, k, round);
     if (t < w) {
       w = t;
     }
@@ -1056,7 +1139,9 @@ int mtsu_model_earliest_lane(int port)
 /* whole blocks added to one PCS lane's skew while the port runs */
 void mtsu_model_block_slip(int port, int pcs_lane, int blocks)
 {
-  port_of(port, __func__)->skew[pcs_lane] += blocks * BLOCK_BITS;
+  port_t *p = port_of(port, __func__);
+
+  skew_change(p, pcs_lane, p->skew[pcs_lane] + blocks * BLOCK_BITS);
 }
 
 void mtsu_model_lane_loss(int port, int phys, int blocks)
