@@ -596,6 +596,13 @@
   int  mix_bursts[MAX_PORTS];
   int  mix_runts[MAX_PORTS];
 
+  // slip instant, the slipped lane's next marker position before and after
+  // the slip, and whether the lane was the earliest
+  real slip_from_ns;
+  real slip_marker_ns;
+  real slip_relock_ns;
+  bit  slip_earliest;
+
   // lengths and gaps of the random traffic of one port
   task automatic mix_traffic(input int port, input int max_len);
     int shortest;
@@ -724,10 +731,16 @@
 
     t_slip = mtsu_model_lane_time(port, 0);
     t_marker = mtsu_model_next_marker_time(port, lane, t_slip);
+    slip_earliest = (lane == mtsu_model_earliest_lane(port));
+    scoreboards[port].keep_stamps = 1'b1;
     mtsu_model_block_slip(port, lane, 5);
     loose_around(port, t_slip, t_slip + 1e9);
-    $display("%0t PCS lane %0d of port %0d slipped by 5 blocks, next marker position %.1f ns",
-             $realtime, lane, port, t_marker);
+    slip_from_ns = t_slip;
+    slip_marker_ns = t_marker;
+    slip_relock_ns = mtsu_model_next_marker_time(port, lane, t_slip);
+    $display("%0t PCS lane %0d of port %0d (%0s) slipped by 5 blocks at %.1f ns, next marker position %.1f ns, its marker at the new skew %.1f ns",
+             $realtime, lane, port, slip_earliest ? "the earliest" : "not the earliest", t_slip,
+             t_marker, slip_relock_ns);
 
     #(t_marker + 2000.0 - $realtime);
     read_port(port, P_FAULT_CNT, faults);
@@ -808,6 +821,79 @@
     end
   endtask
 
+  // Up to the slipped lane's next marker position its positions keep their
+  // wire times, so frames that the slip leaves whole keep valid stamps equal
+  // to the model's. The fault at that position clears the offsets, so every
+  // later stamp is invalid until the port realigns, which it cannot do
+  // before the lane's own marker arrives at the new skew. A slip less than
+  // 2 us before the marker position may leave no whole frame in between.
+  task automatic slip_stamp_checks(input int port);
+    mtsu_scoreboard sb = scoreboards[port];
+    int  before_valid = 0;
+    int  before_off = 0;
+    real before_worst = 0.0;
+    int  after_invalid = 0;
+    int  first_after = -1;
+    int  early = 0;
+    real first_valid = -1.0;
+
+    foreach (sb.kept_wire_ns[i]) begin
+      real t = sb.kept_wire_ns[i];
+      real error = (sb.kept_error_ns[i] < 0) ? -sb.kept_error_ns[i] : sb.kept_error_ns[i];
+      int  status = sb.kept_status[i];
+
+      if (t >= slip_from_ns && t < slip_marker_ns && status == STAT_VALID) begin
+        before_valid++;
+        before_worst = (error > before_worst) ? error : before_worst;
+        if (error > sb.bound_valid_ns) begin
+          before_off++;
+        end
+      end
+      if (t > slip_marker_ns) begin
+        if (first_after < 0) begin
+          first_after = status;
+        end
+        if (first_valid < 0.0 && status == STAT_INVALID) begin
+          after_invalid++;
+        end
+        if (first_valid < 0.0 && status == STAT_VALID) begin
+          first_valid = t;
+        end
+        if (t < slip_relock_ns && status != STAT_INVALID) begin
+          early++;
+        end
+      end
+    end
+    $display("port %0d: %0d valid stamps from the slip to the marker position (%.2f us), worst %.3f ns, %0d invalid stamps after it before the first valid one at %.1f ns",
+             port, before_valid, (slip_marker_ns - slip_from_ns) / 1000.0, before_worst,
+             after_invalid, first_valid);
+
+    // before the marker position
+    if (before_off != 0) begin
+      tb_error($sformatf("port %0d: %0d valid stamps between the slip and the marker position beyond %.3f ns",
+                         port, before_off, sb.bound_valid_ns));
+    end
+    if (slip_earliest && slip_marker_ns - slip_from_ns >= 2000.0 && before_valid == 0) begin
+      tb_error($sformatf("port %0d: no valid stamp between the slip of the earliest lane and its marker position",
+                         port));
+    end
+
+    // after it
+    if (first_after < 0) begin
+      tb_error($sformatf("port %0d: no frame delivered after the marker position", port));
+    end else if (first_after != STAT_INVALID) begin
+      tb_error($sformatf("port %0d: first stamp after the marker position has status %0d, not invalid",
+                         port, first_after));
+    end
+    if (early != 0) begin
+      tb_error($sformatf("port %0d: %0d stamps not invalid between the marker position and the lane's marker at its new skew",
+                         port, early));
+    end
+    if (first_valid < 0.0) begin
+      tb_error($sformatf("port %0d: no valid stamp after the marker position", port));
+    end
+  endtask
+
   task automatic test_fcs_random();
     int max_len[MAX_PORTS];
     int slip_port;
@@ -858,6 +944,7 @@
     drain(60000.0);
 
     fcs_random_checks(slip_port);
+    slip_stamp_checks(slip_port);
   endtask
 
   // ==========================================================================
