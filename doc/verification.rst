@@ -204,6 +204,14 @@ FCS, the round r and PCS lane k of its start block, and its wire time
 W(r) + k x 640 ps, where W(r) is the earliest time at which the first
 sync-header bit of any block of round r crosses the PMA.
 
+Each lane's positions are timed with the skew in force at its last marker.
+A skew change while the port runs moves the lane's content from its next
+lane word on, but its positions keep their wire times until the first
+marker that the lane sends at the new skew, from which they follow it. A
+slip of the earliest PCS lane therefore leaves W(r) where it was up to that
+marker. A frame's wire time is taken when its round is generated, as the
+first lane reaches it.
+
 The time of day and the time base start from zero and begin to advance
 within 32 core cycles of the core reset release, so the model takes no start
 cycle from the design. The time of day is anchored by a snapshot read. Between core edges the scale
@@ -429,10 +437,16 @@ fcs_random              Every port at once, on fixed seeds, with its own MAX_LEN
                         every port is held low for 6 us). One PCS lane of one port       and IRQ_STATUS as the model and
                         slips by 5 blocks 15 to 30 us after alignment. After settling    stimulus give. No invalid stamp
                         and outside the slip window, a frame that passes its check may   on a passing frame, no failing
-                        not carry an invalid stamp, and a failing frame that the model   frame's stamp fields beyond 5 ns
-                        predicts keeps stamp fields within 5 ns of its wire time. The
-                        test draws its choices from the model, so both simulators see
-                        the same stimulus apart from the cycles of random TREADY
+                        not carry an invalid stamp, and a failing frame that the model   frame's stamp fields beyond 5 ns.
+                        predicts keeps stamp fields within 5 ns of its wire time.        Valid stamps equal to the model
+                        Between the slip and the lane's next marker position, valid      before the marker position, at
+                        stamps must meet the valid-stamp bound, and a slip of the        least one for the earliest lane,
+                        earliest lane at least 2 us before that position must give at    and invalid ones from it to the
+                        least one. After the position, the first delivered stamp must    lane's marker at its new skew
+                        be invalid, and so must every stamp up to the lane's marker at
+                        its new skew. The test draws its choices from the model, so
+                        both simulators see the same stimulus apart from the cycles of
+                        random TREADY
 lane_assign             Random lane assignments with physical lane delays of 0 to        Accuracy over 3,000 stamps
                         16 ns, two seeds, lane clock noise as in stamp_accuracy
 lane_reset_earliest     Lane reset of the physical lane holding the earliest PCS lane    No valid stamp beyond 800 ps
@@ -744,9 +758,6 @@ holds, each with the first failure that both simulators show.
 ============================== ===========================================================
 Run                            Failure
 ============================== ===========================================================
-fcs_random_p1_d64_s88          Valid stamps 7.3 ns early on frames whose bytes the slip of
-                               the earliest PCS lane left whole, from the slip to the
-                               lane's next marker
 rate_change_stamps_p1_d64_s88  Valid stamps up to 2.97 ns from their definition after a
                                change of the applied rate, and captures that take the new
                                rate 30 edges before the time base

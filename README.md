@@ -71,7 +71,12 @@ assertion of the frame writer, outside what synthesis reads. The test,
 coverage, proof and mutant figures come from the eight-core `.ci/run` of
 revision `f180efc`. Later commits change documents and fold repeated code
 in the model's error injectors and the frame output unit test, after which
-the affected runs print the same lines in the four-state simulator. Each row names the make target that produced it. Targets are those
+the affected runs print the same lines in the four-state simulator. The
+model now times a slipped lane's positions from its last marker, as the
+interface specification (section 7.5) states, and with it `fcs_random` at
+seed 88 passes in both simulators and is no longer a known failure. Only the
+slip, skew, marker, frame check and accuracy rows of the test list were run
+again on that change. Each row names the make target that produced it. Targets are those
 of the requirements. The full tables are in `doc/verification.rst`, `doc/coverage.rst`, `doc/formal.rst`,
 `doc/mutants.rst`, `doc/gate_level.rst`, `doc/signoff.rst` and
 `tools/README.rst`.
@@ -103,9 +108,8 @@ thirteen units alone are the layouts of record, and the default build is
 synthesized and timed only.
 
 Release 1.0 is not named. Every sign-off check passes on the revisions
-above, and no known issue below is a data corruption or a hang, but two
-give wrong times on an output: valid stamps after a slip of the earliest
-PCS lane, and stamps after a change of the applied rate.
+above, and no known issue below is a data corruption or a hang, but one
+gives wrong times on an output: stamps after a change of the applied rate.
 
 ## Known issues
 
@@ -121,7 +125,6 @@ Each line gives an issue and its reason.
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
 - The Gray-coded crossings and the storage paths of the lane FIFOs are bounded with `set_max_delay -ignore_clock_latency`, because neither synthesis nor the timing tool accepts `-datapath_only`.
 - The macro models assume that a set bit of the register-file write mask writes its bit, which the macros' library files do not state.
-- A whole-block slip of the earliest PCS lane moves the wire time of every round until the lane's next marker faults the port, and in that window frames whose bytes the slip leaves whole are delivered with valid stamps that are several ns early (7.3 ns in `fcs_random` at seed 88, 4 to 17 ns over the seeds tried). A slip that keeps block lock shifts only the content of the lane's block stream, so the lane still delivers one block per block time and every deskew ring depth and tag stays as it was (within 2 blocks of the last marker round throughout that run). A depth check of every lane, not only the start's (Melfi-TSU Microarchitecture, section 4.6.3), therefore cannot see the slip, and nothing before the lane's next marker can except the decode errors and frame check failures that the shifted blocks cause.
 - The frame output unit test never sends a start inside an open frame (an end that shares the start block), so only `fcs_random` and the bounded frame output proof reach that case.
 - The parity tests check PERR_CNT only for a count above zero, not for the count of reads that the register map states. In the settled row of `parity_frame` the frame payloads are random, so the bytes alone pick each frame's pairing and the stamp fit only confirms it.
 - Local parameters are not aligned in columns where the formatter's output differs from the house style.
