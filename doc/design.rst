@@ -1163,10 +1163,12 @@ With R = ns × 2^16 + frac − A, the stamp is
 * sec and R otherwise,
 
 with ``ns`` = R / 2^16, ``frac`` = R mod 2^16 and the epoch of the triple.
-The stamp number is the start record's number. Because ``nom`` holds only
-the low 32 bits of N, an instant that lies a multiple of 2^32 tb units
-(65.5 µs) from the window reads as inside it. A tracker estimate that far
-from N is not expected while the tracker is acquired.
+The stamp number is the start record's number. The stamp is also invalid
+when the product \|n\| × ``ui`` is 2^30 tb units (16.4 µs) or more, which
+puts X outside the window whatever the other terms are, so a tag far from
+``c_last`` cannot alias into the window through the 32-bit spans. The other
+terms cannot alias it: ``t_last`` is taken within a few cycles of N, and an
+offset that passes the coarse check stays below 2 µs.
 
 4.6.2 Mapping
 ~~~~~~~~~~~~~

@@ -201,11 +201,19 @@ module mtsu_stamp_convert
     nom[HORIZON] = hist_q.horizon;
   end
 
+  // A product of 2^(SPAN_W + 1) or more puts the start outside the window
+  // whatever the other terms, and is flagged so that the 32-bit spans cannot
+  // alias it back inside.
+  logic far_q[3];
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < SPANS; i++) begin
       span_sum_q[i]   <= csa_sum(nom[i], neg_x_sum, neg_x_carry);
       span_carry_q[i] <= csa_carry(nom[i], neg_x_sum, neg_x_carry);
     end
+    far_q[0] <= |in_prod[PROD_W-1:SPAN_W+1];
+    far_q[1] <= far_q[0];
+    far_q[2] <= far_q[1];
   end
 
   // ==========================================================================
@@ -279,7 +287,7 @@ module mtsu_stamp_convert
       after[i] = seg_valid_q[2][i] && !span[i][OFS_W-1] && (|span[i][OFS_W-2:0]);
     end
     horizon_after = horizon_q[2] && !span[HORIZON][OFS_W-1] && (|span[HORIZON][OFS_W-2:0]);
-    outside       = |span[EDGE][OFS_W-1:SPAN_W];
+    outside       = (|span[EDGE][OFS_W-1:SPAN_W]) || far_q[2];
   end
 
   always_ff @(posedge clk) begin
