@@ -157,6 +157,9 @@ typedef struct {
   double    t;
   double    ns;
   double    ratio;
+  long long word;
+  long long edge;
+  int       changed;
 } rate_segment_t;
 
 /* ==========================================================================
@@ -180,6 +183,8 @@ static tod_anchor_t anchor;
 static int     anchor_epoch;
 static double  tod_ratio = 1.0;
 static double  anchor_ratio = 1.0;
+static long long tod_rate_word;
+static long long anchor_rate_word;
 
 /* rate changes since the anchor, each from its instant on */
 static rate_segment_t rate_segments[MAX_RATE_SEGMENTS];
@@ -396,8 +401,10 @@ void mtsu_model_init(int nports, int seed)
   epoch_known[0] = 1;
   epoch_sec[0] = 0;
   epoch_ns[0] = 0.0;
-  tod_ratio = (1912194135263.0 / 1099511627776.0) * MTSU_MODEL_CORE_MHZ / 1000.0;
+  tod_rate_word = 1912194135263LL;
+  tod_ratio = ((double)tod_rate_word / 1099511627776.0) * MTSU_MODEL_CORE_MHZ / 1000.0;
   anchor_ratio = tod_ratio;
+  anchor_rate_word = tod_rate_word;
   rate_segment_count = 0;
 }
 
@@ -1267,6 +1274,7 @@ void mtsu_model_tod_anchor(double t_ns, long long sec, int ns, int frac, int epo
   anchor.sec = sec;
   anchor.ns = ns + frac / FRAC_PER_NS;
   anchor_ratio = tod_ratio;
+  anchor_rate_word = tod_rate_word;
   rate_segment_count = 0;
   anchor_epoch = epoch & 0xFFFF;
   epoch_known[anchor_epoch] = 1;
@@ -1302,12 +1310,15 @@ static double scale_ns(double t_ns)
 }
 
 /* The time of day advances at rate (ns per core cycle, 40 fraction bits)
- * from instant t_ns on. Changes arrive in time order, and a change at or
- * before the last one replaces the later ones. */
+ * from instant t_ns on, which is the time of the edge b whose advance R(b)
+ * takes the new rate. Changes arrive in time order, and a change at or
+ * before the last one replaces the later ones. A segment whose rate equals
+ * that of the one before is no change of the applied rate. */
 void mtsu_model_set_rate(double t_ns, long long rate)
 {
-  double ratio = ((double)rate / 1099511627776.0) * MTSU_MODEL_CORE_MHZ / 1000.0;
-  double ns = scale_ns(t_ns);
+  double    ratio = ((double)rate / 1099511627776.0) * MTSU_MODEL_CORE_MHZ / 1000.0;
+  double    ns = scale_ns(t_ns);
+  long long prior_word;
 
   while (rate_segment_count > 0 && rate_segments[rate_segment_count - 1].t >= t_ns) {
     rate_segment_count--;
@@ -1317,11 +1328,67 @@ void mtsu_model_set_rate(double t_ns, long long rate)
             MAX_RATE_SEGMENTS);
     exit(2);
   }
+  prior_word = rate_segment_count > 0 ? rate_segments[rate_segment_count - 1].word
+                                      : anchor_rate_word;
   rate_segments[rate_segment_count].t = t_ns;
   rate_segments[rate_segment_count].ns = ns;
+  rate_segments[rate_segment_count].word = rate;
   rate_segments[rate_segment_count].ratio = ratio;
+  rate_segments[rate_segment_count].edge = llround(t_ns / MTSU_MODEL_CORE_NS);
+  rate_segments[rate_segment_count].changed = rate != prior_word;
   rate_segment_count++;
   tod_ratio = ratio;
+  tod_rate_word = rate;
+}
+
+double mtsu_model_tb_span(double t0_ns, double t1_ns)
+{
+  return scale_ns(t1_ns) - scale_ns(t0_ns);
+}
+
+double mtsu_model_rate_at_edge(long long n)
+{
+  double t = ((double)n + 0.5) * MTSU_MODEL_CORE_NS;
+  int    i;
+
+  for (i = rate_segment_count - 1; i >= 0; i--) {
+    if (t >= rate_segments[i].t) {
+      return rate_segments[i].ratio * MTSU_MODEL_CORE_NS;
+    }
+  }
+  return anchor_ratio * MTSU_MODEL_CORE_NS;
+}
+
+int mtsu_model_changes_after(double wire_ns, long long edge)
+{
+  int count = 0;
+  int i;
+
+  for (i = 0; i < rate_segment_count; i++) {
+    if (rate_segments[i].changed && rate_segments[i].edge <= edge &&
+        wire_ns < rate_segments[i].t) {
+      count++;
+    }
+  }
+  return count;
+}
+
+/* The window is 2^13 ns of the nominal time, which counts core cycles at
+ * the nominal period, so it is 8,192 ns of simulation time. */
+int mtsu_model_stamp_rule(double wire_ns, long long edge)
+{
+  double t_edge = (double)edge * MTSU_MODEL_CORE_NS;
+
+  if (wire_ns > t_edge) {
+    return MTSU_RULE_AFTER_EDGE;
+  }
+  if (t_edge - wire_ns >= MTSU_MODEL_AGE_WINDOW_NS) {
+    return MTSU_RULE_TOO_OLD;
+  }
+  if (mtsu_model_changes_after(wire_ns, edge) > MTSU_MODEL_HELD_CHANGES) {
+    return MTSU_RULE_CHANGES;
+  }
+  return MTSU_RULE_KEPT;
 }
 
 void mtsu_model_set_port_offsets(int port, int epoch, int latency, int asym)

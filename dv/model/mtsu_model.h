@@ -19,7 +19,17 @@ extern "C" {
 #define MTSU_MODEL_PCS         20
 #define MTSU_MODEL_LANE_MHZ    402.83203125
 #define MTSU_MODEL_CORE_MHZ    575.0
-#define MTSU_MODEL_AGG_NS      0.64
+#define MTSU_MODEL_CORE_NS     (1000.0 / MTSU_MODEL_CORE_MHZ)
+#define MTSU_MODEL_AGG_CYCLES  0.368
+#define MTSU_MODEL_AGG_NS      (MTSU_MODEL_AGG_CYCLES * MTSU_MODEL_CORE_NS)
+
+/* stamp rules on the wire time (section 7.6 of the interface specification) */
+#define MTSU_MODEL_AGE_WINDOW_NS 8192.0
+#define MTSU_MODEL_HELD_CHANGES  4
+#define MTSU_RULE_KEPT           0
+#define MTSU_RULE_AFTER_EDGE     1
+#define MTSU_RULE_TOO_OLD        2
+#define MTSU_RULE_CHANGES        3
 
 /* frame flags */
 #define MTSU_FR_ERR            0x01
@@ -130,6 +140,18 @@ double mtsu_model_rate_ns(void);
 double mtsu_model_pps_rest(double t_ns, int epoch, int period, int offset);
 int    mtsu_model_pps_code(double t_ns, int epoch, int period, int step);
 double mtsu_model_tod_at(double t_ns, int epoch);
+
+/* Time base advance in ns from instant t0_ns to t1_ns, with each edge
+ * interval at its own applied rate */
+double mtsu_model_tb_span(double t0_ns, double t1_ns);
+
+/* applied rate R(n) in ns per core cycle, for the interval from edge n */
+double mtsu_model_rate_at_edge(long long n);
+
+/* changes of the applied rate at an edge b <= edge with wire_ns before
+ * edge b, and the status rule that the wire time meets at that edge */
+int    mtsu_model_changes_after(double wire_ns, long long edge);
+int    mtsu_model_stamp_rule(double wire_ns, long long edge);
 
 /* ==========================================================================
  * PPS output

@@ -18,6 +18,11 @@
 #define MAX_FRAMES 4096
 #define INTERVAL   512
 
+/* applied rate words, ns per core cycle with 40 fraction bits */
+#define RATE_NOMINAL 1912194135263LL
+#define RATE_SWING   (1LL << 33)
+#define RATE_UNIT    1099511627776.0
+
 typedef struct {
   int      lane;
   int      offset;
@@ -150,6 +155,7 @@ int main(int argc, char **argv)
   int hit_frames = 0;
   int hit_altered = 0;
   double worst = 0.0;
+  double wire;
 
   mtsu_model_init(1, seed);
   mtsu_model_set_interval(INTERVAL);
@@ -292,7 +298,7 @@ int main(int argc, char **argv)
         if (rx_count < MAX_FRAMES) {
           open = rx_count++;
           memset(&rx[open], 0, sizeof(rx[open]));
-          rx[open].wire = w + 0.64 * k;
+          rx[open].wire = w + MTSU_MODEL_AGG_NS * k;
           rx[open].lane = k;
           rx[open].round = round;
         }
@@ -453,6 +459,37 @@ int main(int argc, char **argv)
   }
   if (mtsu_model_pps_code(109.0, 7, 1000000000, 655) != (int)floor(1.0 * 65536 / 655)) {
     fail("pps code", mtsu_model_pps_code(110.0, 7, 1000000000, 655), 0);
+  }
+
+  /* rates of the edge intervals and the status rules of the wire time */
+  mtsu_model_set_rate(1000.0 * MTSU_MODEL_CORE_NS, RATE_NOMINAL);
+  for (k = 0; k < 5; k++) {
+    mtsu_model_set_rate((2000.0 + 100.0 * k) * MTSU_MODEL_CORE_NS,
+                        RATE_NOMINAL + (k % 2 == 0 ? RATE_SWING : -RATE_SWING));
+  }
+  wire = 1990.5 * MTSU_MODEL_CORE_NS;
+  if (mtsu_model_changes_after(wire, 2400) != 5 ||
+      mtsu_model_stamp_rule(wire, 2400) != MTSU_RULE_CHANGES) {
+    fail("five rate changes", mtsu_model_changes_after(wire, 2400), 0);
+  }
+  if (mtsu_model_changes_after(wire, 2399) != 4 ||
+      mtsu_model_stamp_rule(wire, 2399) != MTSU_RULE_KEPT) {
+    fail("four rate changes", mtsu_model_changes_after(wire, 2399), 0);
+  }
+  if (mtsu_model_stamp_rule(2401.0 * MTSU_MODEL_CORE_NS + 0.01, 2401) != MTSU_RULE_AFTER_EDGE) {
+    fail("wire time after the edge", 0, 0);
+  }
+  if (mtsu_model_stamp_rule(8000.0 * MTSU_MODEL_CORE_NS - 8192.0, 8000) != MTSU_RULE_TOO_OLD ||
+      mtsu_model_stamp_rule(8000.0 * MTSU_MODEL_CORE_NS - 8191.9, 8000) != MTSU_RULE_KEPT) {
+    fail("age window", 0, 0);
+  }
+  if (fabs(mtsu_model_rate_at_edge(1999) - RATE_NOMINAL / RATE_UNIT) > 1e-12 ||
+      fabs(mtsu_model_rate_at_edge(2000) - (RATE_NOMINAL + RATE_SWING) / RATE_UNIT) > 1e-12) {
+    fail("rate of an edge interval", 0, 0);
+  }
+  if (fabs(mtsu_model_tb_span(1999.5 * MTSU_MODEL_CORE_NS, 2000.5 * MTSU_MODEL_CORE_NS) -
+           (2.0 * RATE_NOMINAL + RATE_SWING) / 2.0 / RATE_UNIT) > 1e-6) {
+    fail("time base across a change", 0, 0);
   }
 
   printf("markers %d, frames %d of %d, worst wire time %.3g ns\n", markers_checked,

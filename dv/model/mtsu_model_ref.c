@@ -228,12 +228,12 @@ void mtsu_model_ref_tb_anchor(double t_ns, long long tbase)
 
 double mtsu_model_ref_tb_at(double t_ns)
 {
-  return tb_anchor_ns + (t_ns - tb_anchor_t) * mtsu_model_rate_ns() / CORE_NS;
+  return tb_anchor_ns + mtsu_model_tb_span(tb_anchor_t, t_ns);
 }
 
 static double tb_edge(long long n)
 {
-  return tb_anchor_ns + (double)(n - tb_anchor_edge) * mtsu_model_rate_ns();
+  return tb_anchor_ns + mtsu_model_tb_span((double)tb_anchor_edge * CORE_NS, (double)n * CORE_NS);
 }
 
 void mtsu_model_ref_set_epoch(int epoch)
@@ -446,7 +446,7 @@ void mtsu_model_ref_rise(double t_ns)
   cand.code = last_code;
   cand.t = t_ns;
   cand.tb_true = mtsu_model_ref_tb_at(t_ns);
-  cand.capture = tb_edge(n) - table[last_code] * mtsu_model_rate_ns();
+  cand.capture = tb_edge(n) - table[last_code] * mtsu_model_rate_at_edge(n - 1);
 }
 
 void mtsu_model_ref_fall(double t_ns)
@@ -565,6 +565,14 @@ int mtsu_model_ref_last_code(void)
 double mtsu_model_ref_table(int code)
 {
   return table[code];
+}
+
+double mtsu_model_ref_capture_of(double t_ns, int code)
+{
+  long long n = mtsu_model_ref_edge_after(t_ns);
+
+  ensure_ready();
+  return tb_edge(n) - table[code & (MTSU_REF_CODES - 1)] * mtsu_model_rate_at_edge(n - 1);
 }
 
 double mtsu_model_ref_capture(void)

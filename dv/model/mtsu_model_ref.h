@@ -117,6 +117,10 @@ double mtsu_model_ref_table(int code);
 /* last accepted pulse: capture with the table in force, true instant on the
  * time base, offset of that capture and offset of the true instant (ns) */
 double mtsu_model_ref_capture(void);
+
+/* C = E(n) - f(c) x R(n - 1) for a pulse at t_ns with code c, the table in
+ * force and the rates given to mtsu_model_set_rate */
+double mtsu_model_ref_capture_of(double t_ns, int code);
 double mtsu_model_ref_true_tb(void);
 double mtsu_model_ref_offset(void);
 double mtsu_model_ref_true_offset(void);
