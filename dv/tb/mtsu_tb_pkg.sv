@@ -284,6 +284,8 @@ package mtsu_tb_pkg;
     real kept_error_ns[$];
     int  kept_status[$];
     int  kept_lane[$];
+    int  kept_epoch[$];
+    real kept_out_ns[$];
 
     // cover counts
     int  start_lane[PCS_LANES];
@@ -650,6 +652,8 @@ package mtsu_tb_pkg;
         kept_error_ns.push_back(error_ns);
         kept_status.push_back(int'(first.status));
         kept_lane.push_back(mtsu_model_frame_lane(port, index));
+        kept_epoch.push_back(int'(first.epoch));
+        kept_out_ns.push_back($realtime);
       end
       if (mtsu_model_frame_wire(port, index) > strict_from_ns && first.status == STAT_INVALID) begin
         tb_error($sformatf("%s: stamp invalid after recovery (wire %.3f ns)", id,

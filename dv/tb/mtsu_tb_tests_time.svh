@@ -1298,16 +1298,26 @@
   endtask
 
   // ==========================================================================
-  // Stamps and captures after a rate change
+  // Stamps and captures across rate changes
   // ==========================================================================
 
   import "DPI-C" function void mtsu_model_set_rate(input real t_ns, input longint rate);
+  import "DPI-C" function int mtsu_model_stamp_rule(input real wire_ns, input longint at_edge);
+  import "DPI-C" function int mtsu_model_changes_after(input real wire_ns, input longint at_edge);
+  import "DPI-C" function real mtsu_model_ref_capture_of(input real t_ns, input int code);
 
-  // The clamp output leads R(n) by 28 edges, so an instant between edges n
-  // and n + 1 may be scaled by R(n + 28) for the 28 edges before R changes.
-  localparam int  TT_LEAD_EDGES   = 28;
-  localparam real TT_RATE_UNIT_NS = 1.0 / 1099511627776.0;
-  localparam real TT_EXACT_NS     = 0.001;
+  localparam real    TT_RATE_UNIT_NS   = 1.0 / 1099511627776.0;
+  localparam real    TT_EXACT_NS       = 0.001;
+  localparam real    TT_CAPTURE_NS     = 0.050;
+  localparam real    TT_FLOOR_LIMIT_NS = 0.020;
+  localparam real    TT_SLOPE_LIMIT_NS = 0.0005;
+  localparam longint TT_LARGEST_LIMIT  = 64'hFFFF_FFFF;
+  localparam longint TT_RESET_LIMIT    = 64'h0B65_C6D6;
+  localparam int     TT_RULE_KEPT      = 0;
+
+  // The design forms the wire time from tracker estimates a few ps off the
+  // model's, so a stamp this close to a change may be counted on either side.
+  localparam real    TT_WIRE_SLACK_NS  = 0.100;
 
   longint tt_rate_edges[$];
 
@@ -1315,12 +1325,23 @@
   real    tt_phase_start[$];
   longint tt_phase_change[$];
   string  tt_phase_name[$];
+  bit     tt_phase_all_valid[$];
+  bit     tt_phase_slope[$];
 
-  real    tt_capture_worst_out;
-  real    tt_capture_worst_in;
-  real    tt_capture_worst_lead;
-  int     tt_captures_in;
-  int     tt_captures_out;
+  // step landing on the last change of a burst, and the epoch it starts
+  longint tt_land_edge;
+  int     tt_land_epoch;
+
+  // changes that some stamps of a burst must span, zero outside bursts
+  int     tt_span_changes;
+
+  // Cleared by +SWING=0, every rate written is the nominal one, which runs
+  // the rate tests and their checks at a constant rate.
+  int     tt_swing;
+
+  real    tt_capture_worst_def;
+  real    tt_capture_worst_true;
+  int     tt_captures;
 
   function automatic longint tt_clamp(input longint rate, input longint nominal,
                                       input longint limit);
@@ -1337,15 +1358,39 @@
     return value < 0.0 ? -value : value;
   endfunction
 
-  // the first edge after n at which R took a new rate, or -1
-  function automatic longint tt_next_change(input longint n);
-    foreach (tt_rate_edges[i]) begin
-      if (tt_rate_edges[i] > n) begin
-        return tt_rate_edges[i];
-      end
-    end
-    return -1;
+  function automatic void tt_phase_add(input string name, input real start_ns,
+                                       input longint change, input bit all_valid,
+                                       input bit slope);
+    tt_phase_start.push_back(start_ns);
+    tt_phase_change.push_back(change);
+    tt_phase_name.push_back(name);
+    tt_phase_all_valid.push_back(all_valid);
+    tt_phase_slope.push_back(slope);
   endfunction
+
+  function automatic void tt_rate_reset();
+    tt_rate_edges.delete();
+    tt_phase_start.delete();
+    tt_phase_change.delete();
+    tt_phase_name.delete();
+    tt_phase_all_valid.delete();
+    tt_phase_slope.delete();
+    tt_land_edge = -1;
+    tt_land_epoch = 0;
+    tt_span_changes = 0;
+    tt_swing = 1;
+    void'($value$plusargs("SWING=%d", tt_swing));
+    tt_capture_worst_def = 0.0;
+    tt_capture_worst_true = 0.0;
+    tt_captures = 0;
+  endfunction
+
+  // A change of R at edge b, from a RATE_HI write that takes effect at b - 32
+  task automatic tt_rate_hi_at(input longint b, input longint rate, input longint limit);
+    tt_write_at(R_RATE_HI, {20'h0, 12'(rate >>> 32)}, b - TT_RATE_EDGES);
+    tt_rate_edges.push_back(b);
+    mtsu_model_set_rate(real'(b) * CORE_PERIOD_NS, tt_clamp(rate, longint'(RATE_NOMINAL), limit));
+  endtask
 
   // PPS_TB and PPS_OFS of the pulse whose first rising core edge at or
   // after it is edge n, with code c
@@ -1355,13 +1400,10 @@
     longint      raw;
     real         seen_ns;
     real         ofs_ns;
-    real         tb_ns;
-    real         fraction;
     real         defined_ns;
-    real         lead_ns;
-    real         bound_ns;
+    real         cycle_ns;
+    real         true_ns;
     longint      d;
-    bit          in_window;
 
     reg_read(REF_ACCEPT_CNT, data);
     if (int'(data) != accepts_before + 1) begin
@@ -1373,49 +1415,54 @@
     ref_read64(REF_PPS_OFS_LO, raw);
     ofs_ns = ref_signed48(raw);
 
-    // C = E(n) - f(c) x R(n) with the ideal table, against the same with R(n + 28)
-    mtsu_pps_model_run(n + TT_LEAD_EDGES);
-    tb_ns = real'(mtsu_pps_model_tod(n)) / 65536.0;
-    fraction = (real'(code) + 0.5) / 256.0;
-    defined_ns = tb_ns - fraction * real'(mtsu_pps_model_rate(n)) * TT_RATE_UNIT_NS;
-    lead_ns = tb_ns - fraction * real'(mtsu_pps_model_rate(n + TT_LEAD_EDGES)) * TT_RATE_UNIT_NS;
-    d = n - (tt_rate_edges[$]);
-    in_window = d >= -TT_LEAD_EDGES && d < 0;
-    bound_ns = TT_EXACT_NS + (in_window ? tt_abs(lead_ns - defined_ns) : 0.0);
-    $display("%s: pulse on edge %0d from the rate change, code %0d, PPS_TB %.4f ns, %.2f ps from the definition, %.2f ps from R(n + 28), PPS_OFS %.2f ps from PPS_TB",
+    // C = E(n) - f(c) x R(n - 1), from the model and from the cycle model
+    defined_ns = mtsu_model_ref_capture_of(t_pulse, code);
+    mtsu_pps_model_run(n);
+    cycle_ns = real'(mtsu_pps_model_tod(n)) / 65536.0 -
+               (real'(code) + 0.5) / 256.0 * real'(mtsu_pps_model_rate(n - 1)) * TT_RATE_UNIT_NS;
+    true_ns = mtsu_model_ref_tb_at(t_pulse);
+    d = n - tt_rate_edges[$];
+    tt_captures++;
+    $display("%s: pulse on edge %0d from the rate change, code %0d, PPS_TB %.4f ns, %.2f ps from the definition, %.2f ps from the true instant, PPS_OFS %.2f ps from PPS_TB",
              name, d, code, seen_ns, (seen_ns - defined_ns) * 1000.0,
-             (seen_ns - lead_ns) * 1000.0, (ofs_ns - seen_ns) * 1000.0);
-    if (in_window) begin
-      tt_captures_in++;
-      if (tt_abs(seen_ns - defined_ns) > tt_capture_worst_in) begin
-        tt_capture_worst_in = tt_abs(seen_ns - defined_ns);
-      end
-    end else begin
-      tt_captures_out++;
-      if (tt_abs(seen_ns - defined_ns) > tt_capture_worst_out) begin
-        tt_capture_worst_out = tt_abs(seen_ns - defined_ns);
-      end
+             (seen_ns - true_ns) * 1000.0, (ofs_ns - seen_ns) * 1000.0);
+    if (tt_abs(defined_ns - cycle_ns) > TT_EXACT_NS) begin
+      tb_error($sformatf("%s: the model's capture %.4f ns differs from the cycle model's %.4f ns",
+                         name, defined_ns, cycle_ns));
     end
-    if (tt_abs(seen_ns - lead_ns) > tt_capture_worst_lead) begin
-      tt_capture_worst_lead = tt_abs(seen_ns - lead_ns);
+    if (tt_abs(seen_ns - defined_ns) > tt_capture_worst_def) begin
+      tt_capture_worst_def = tt_abs(seen_ns - defined_ns);
     end
-    if (tt_abs(seen_ns - defined_ns) > bound_ns) begin
-      tb_error($sformatf("%s: PPS_TB %.4f ns on edge %0d from the rate change is %.2f ps from its definition, %.2f ps allowed",
-                         name, seen_ns, d, (seen_ns - defined_ns) * 1000.0, bound_ns * 1000.0));
+    if (tt_abs(ofs_ns - defined_ns) > tt_capture_worst_def) begin
+      tt_capture_worst_def = tt_abs(ofs_ns - defined_ns);
     end
-    if (tt_abs(ofs_ns - defined_ns) > bound_ns) begin
-      tb_error($sformatf("%s: PPS_OFS %.4f ns on edge %0d from the rate change is %.2f ps from its definition, %.2f ps allowed",
-                         name, ofs_ns, d, (ofs_ns - defined_ns) * 1000.0, bound_ns * 1000.0));
+    if (tt_abs(seen_ns - true_ns) > tt_capture_worst_true) begin
+      tt_capture_worst_true = tt_abs(seen_ns - true_ns);
+    end
+    if (tt_abs(ofs_ns - true_ns) > tt_capture_worst_true) begin
+      tt_capture_worst_true = tt_abs(ofs_ns - true_ns);
+    end
+    if (tt_abs(seen_ns - defined_ns) > TT_EXACT_NS) begin
+      tb_error($sformatf("%s: PPS_TB %.4f ns on edge %0d from the rate change is %.2f ps from its definition",
+                         name, seen_ns, d, (seen_ns - defined_ns) * 1000.0));
+    end
+    if (tt_abs(ofs_ns - defined_ns) > TT_EXACT_NS) begin
+      tb_error($sformatf("%s: PPS_OFS %.4f ns on edge %0d from the rate change is %.2f ps from its definition",
+                         name, ofs_ns, d, (ofs_ns - defined_ns) * 1000.0));
+    end
+    if (tt_abs(seen_ns - true_ns) > TT_CAPTURE_NS || tt_abs(ofs_ns - true_ns) > TT_CAPTURE_NS) begin
+      tb_error($sformatf("%s: PPS_TB %.2f ps and PPS_OFS %.2f ps from the true instant on edge %0d from the rate change, %.0f ps allowed",
+                         name, (seen_ns - true_ns) * 1000.0, (ofs_ns - true_ns) * 1000.0, d,
+                         TT_CAPTURE_NS * 1000.0));
     end
   endtask
 
-  // One RATE_HI write at edge w, so that R takes the new rate on edge
-  // w + 32, and one PPS pulse whose edge n lies d edges after that change
+  // One RATE_HI write so that R takes the new rate on edge b, and one PPS
+  // pulse whose edge n lies d edges after that change
   task automatic tt_rate_change_case(input int index, input int d, input longint rate,
                                      input longint limit, input real phase);
     string       name = $sformatf("rate change %0d", index);
-    longint      nominal = longint'(RATE_NOMINAL);
-    longint      w;
+    longint      b;
     longint      n;
     real         t_pulse;
     int          code;
@@ -1424,15 +1471,12 @@
 
     reg_read(REF_ACCEPT_CNT, data);
     @(negedge clk);
-    w = longint'(core_cycles) + 40;
-    n = w + TT_RATE_EDGES + d;
+    b = longint'(core_cycles) + 40 + TT_RATE_EDGES;
+    n = b + d;
     t_pulse = (real'(n) - 1.0 + phase) * CORE_PERIOD_NS;
     u_pps.pulse(t_pulse, 40.0);
     code = mtsu_model_ref_code_at(t_pulse);
-    tt_write_at(R_RATE_HI, {20'h0, 12'(rate >>> 32)}, w);
-    tt_rate_edges.push_back(w + TT_RATE_EDGES);
-    mtsu_model_set_rate(real'(w + TT_RATE_EDGES) * CORE_PERIOD_NS,
-                        tt_clamp(rate, nominal, limit));
+    tt_rate_hi_at(b, rate, limit);
     tt_wait_edge(n + 250);
     tt_capture_check(name, n, t_pulse, code, int'(data));
     reg_write(REF_CTRL, 32'h000C0000);
@@ -1440,30 +1484,93 @@
     tt_snapshot(name, s);
   endtask
 
-  // Stamp errors of the kept frames by phase. Phase 0 runs at a constant
-  // rate, and its worst error, the tracker's own, is the floor. A stamp
-  // whose instant lies in the 28 edges before a change of R may add its
-  // fraction of a cycle times the change, and any other must stay at the
-  // floor.
+  // Edges at which kept stamp i can have been converted: after its wire
+  // time, before its frame ended, and on the side of a burst's step that
+  // its epoch gives
+  function automatic void tt_convert_range(input int i, output longint lo, output longint hi);
+    mtsu_scoreboard sb = scoreboards[0];
+
+    lo = longint'($ceil((sb.kept_wire_ns[i] + TT_WIRE_SLACK_NS) / CORE_PERIOD_NS));
+    hi = longint'($floor(sb.kept_out_ns[i] / CORE_PERIOD_NS));
+    if (tt_land_edge >= 0) begin
+      if (sb.kept_epoch[i] == tt_land_epoch) begin
+        lo = (lo < tt_land_edge) ? tt_land_edge : lo;
+      end else begin
+        hi = (hi >= tt_land_edge) ? tt_land_edge - 1 : hi;
+      end
+    end
+  endfunction
+
+  // least-squares slope of the mean stamp error over the PCS lane, in ns
+  // per lane, from lanes with at least 10 stamps
+  function automatic real tt_lane_slope(input real sum[PCS_LANES], input int count[PCS_LANES]);
+    real mean_lane = 0.0;
+    real mean_error = 0.0;
+    real product = 0.0;
+    real square = 0.0;
+    int  lanes = 0;
+
+    for (int l = 0; l < PCS_LANES; l++) begin
+      if (count[l] >= 10) begin
+        mean_lane += real'(l);
+        mean_error += sum[l] / real'(count[l]);
+        lanes++;
+      end
+    end
+    if (lanes < 2) begin
+      return 0.0;
+    end
+    mean_lane /= real'(lanes);
+    mean_error /= real'(lanes);
+    for (int l = 0; l < PCS_LANES; l++) begin
+      if (count[l] >= 10) begin
+        product += (real'(l) - mean_lane) * (sum[l] / real'(count[l]) - mean_error);
+        square += (real'(l) - mean_lane) * (real'(l) - mean_lane);
+      end
+    end
+    return product / square;
+  endfunction
+
+  // Kept stamps by phase. Phase 0 runs at a constant rate, and its worst
+  // error, the tracker's own, is the floor that every later valid stamp
+  // must keep. The status rules of the wire time decide which stamps must
+  // be invalid and which must not.
   task automatic tt_rate_stamp_check(input real last_ns);
     mtsu_scoreboard sb = scoreboards[0];
     int             phases = tt_phase_start.size();
     int             count[$];
-    int             in_window[$];
     int             beyond[$];
+    int             must_invalid[$];
+    int             either[$];
+    int             spanning[$];
     real            worst[$];
     real            sum_sq[$];
     longint         last_beyond[$];
+    real            lane_sum[$][PCS_LANES];
+    int             lane_count[$][PCS_LANES];
+    real            slope[$];
     real            floor_ns = 0.0;
     int             failures = 0;
+    int             status_failures = 0;
 
     for (int k = 0; k < phases; k++) begin
+      real sums[PCS_LANES];
+      int  counts[PCS_LANES];
+
+      foreach (sums[l]) begin
+        sums[l] = 0.0;
+        counts[l] = 0;
+      end
       count.push_back(0);
-      in_window.push_back(0);
       beyond.push_back(0);
+      must_invalid.push_back(0);
+      either.push_back(0);
+      spanning.push_back(0);
       worst.push_back(0.0);
       sum_sq.push_back(0.0);
       last_beyond.push_back(-1);
+      lane_sum.push_back(sums);
+      lane_count.push_back(counts);
     end
     foreach (sb.kept_wire_ns[i]) begin
       if (sb.kept_status[i] != STAT_INVALID && sb.kept_wire_ns[i] < tt_phase_start[1] &&
@@ -1471,41 +1578,80 @@
         floor_ns = tt_abs(sb.kept_error_ns[i]);
       end
     end
+    if (floor_ns > TT_FLOOR_LIMIT_NS) begin
+      tb_error($sformatf("stamp floor %.2f ps at the nominal rate, above %.0f ps", floor_ns * 1000.0,
+                         TT_FLOOR_LIMIT_NS * 1000.0));
+    end
 
     foreach (sb.kept_wire_ns[i]) begin
       real    t = sb.kept_wire_ns[i];
       real    err = sb.kept_error_ns[i];
+      int     status = sb.kept_status[i];
+      int     lane = sb.kept_lane[i];
       longint n = longint'($floor(t / CORE_PERIOD_NS));
-      real    fraction = t / CORE_PERIOD_NS - real'(n);
-      longint c = tt_next_change(n);
-      real    lead = fraction * real'(mtsu_pps_model_rate(n + TT_LEAD_EDGES) -
-                                     mtsu_pps_model_rate(n)) * TT_RATE_UNIT_NS;
-      bit     near = c > n && c <= n + TT_LEAD_EDGES;
-      real    bound = floor_ns + TT_EXACT_NS + (near ? tt_abs(lead) : 0.0);
+      real    bound = floor_ns + TT_EXACT_NS;
+      longint lo;
+      longint hi;
+      int     early_rule;
+      int     late_rule;
       int     k = 0;
 
-      if (sb.kept_status[i] == STAT_INVALID || t > last_ns) begin
+      if (t > last_ns) begin
         continue;
       end
       while (k + 1 < phases && t >= tt_phase_start[k + 1]) begin
         k++;
       end
+
+      // status rules of section 7.6 at the earliest and latest conversion
+      tt_convert_range(i, lo, hi);
+      early_rule = mtsu_model_stamp_rule(t + TT_WIRE_SLACK_NS, lo);
+      late_rule = mtsu_model_stamp_rule(t - TT_WIRE_SLACK_NS, hi);
+      if (tt_span_changes > 0 &&
+          mtsu_model_changes_after(t + TT_WIRE_SLACK_NS, lo) >= tt_span_changes) begin
+        spanning[k]++;
+      end
+      if (early_rule != TT_RULE_KEPT) begin
+        must_invalid[k]++;
+        if (status != STAT_INVALID) begin
+          status_failures++;
+          if (status_failures <= 20) begin
+            tb_error($sformatf("%s: stamp of the frame at %.3f ns (PCS lane %0d) is not invalid, with %0d rate changes after it by edge %0d",
+                               tt_phase_name[k], t, lane, mtsu_model_changes_after(t, lo), lo));
+          end
+        end
+      end else if (late_rule == TT_RULE_KEPT) begin
+        if (status == STAT_INVALID || (tt_phase_all_valid[k] && status != STAT_VALID)) begin
+          status_failures++;
+          if (status_failures <= 20) begin
+            tb_error($sformatf("%s: stamp of the frame at %.3f ns (PCS lane %0d) has status %0d, with %0d rate changes after it by edge %0d",
+                               tt_phase_name[k], t, lane, status, mtsu_model_changes_after(t, hi),
+                               hi));
+          end
+        end
+      end else begin
+        either[k]++;
+      end
+      if (status == STAT_INVALID) begin
+        continue;
+      end
+
+      // accuracy
       count[k]++;
       sum_sq[k] += err * err;
+      lane_sum[k][lane] += err;
+      lane_count[k][lane]++;
       if (tt_abs(err) > worst[k]) begin
         worst[k] = tt_abs(err);
-      end
-      if (near) begin
-        in_window[k]++;
       end
       if (k != 0 && tt_abs(err) > bound) begin
         beyond[k]++;
         last_beyond[k] = n - tt_phase_change[k];
         failures++;
         if (failures <= 20) begin
-          tb_error($sformatf("%s: stamp of the frame at %.3f ns (PCS lane %0d), %0d edges before the next rate change, is %.2f ps from its definition, %.2f ps allowed",
-                             tt_phase_name[k], t, sb.kept_lane[i], c >= 0 ? c - n : -1,
-                             err * 1000.0, bound * 1000.0));
+          tb_error($sformatf("%s: stamp of the frame at %.3f ns (PCS lane %0d), %0d edges after the first change, is %.2f ps from its definition, %.2f ps allowed",
+                             tt_phase_name[k], t, lane, n - tt_phase_change[k], err * 1000.0,
+                             bound * 1000.0));
         end
       end
     end
@@ -1544,15 +1690,35 @@
     end
 
     for (int k = 0; k < phases; k++) begin
-      $display("stamps %s: %0d (%0d in the 28 edges before a change), rms %.2f ps, worst %.2f ps, %0d beyond their bound, the last of them %0d edges after the first change",
-               tt_phase_name[k], count[k], in_window[k],
+      slope.push_back(tt_lane_slope(lane_sum[k], lane_count[k]));
+      $display("stamps %s: %0d valid or degraded, rms %.2f ps, worst %.2f ps, %0d beyond their bound, the last of them %0d edges after the first change; %0d that must be invalid, %0d either way, %0d spanning %0d changes; error slope %.3f ps per PCS lane",
+               tt_phase_name[k], count[k],
                count[k] != 0 ? 1000.0 * $sqrt(sum_sq[k] / count[k]) : 0.0, 1000.0 * worst[k],
-               beyond[k], last_beyond[k]);
-      if (count[k] < 500) begin
+               beyond[k], last_beyond[k], must_invalid[k], either[k], spanning[k],
+               tt_span_changes, 1000.0 * slope[k]);
+      if (count[k] < 200) begin
         tb_error($sformatf("%s: %0d stamps, too few to judge", tt_phase_name[k], count[k]));
       end
+      if (tt_span_changes > 0 && k != 0 && spanning[k] < 5) begin
+        tb_error($sformatf("%s: %0d stamps span all %0d changes, too few to judge",
+                           tt_phase_name[k], spanning[k], tt_span_changes));
+      end
+      if (tt_phase_slope[k]) begin
+        for (int l = 0; l < PCS_LANES; l++) begin
+          if (lane_count[k][l] < 10) begin
+            tb_error($sformatf("%s: %0d stamps on PCS lane %0d, too few to judge",
+                               tt_phase_name[k], lane_count[k][l], l));
+          end
+        end
+        if (tt_abs(slope[k] - slope[0]) > TT_SLOPE_LIMIT_NS) begin
+          tb_error($sformatf("%s: stamp error slope %.3f ps per PCS lane against %.3f ps at the nominal rate, %.3f ps allowed",
+                             tt_phase_name[k], 1000.0 * slope[k], 1000.0 * slope[0],
+                             1000.0 * TT_SLOPE_LIMIT_NS));
+        end
+      end
     end
-    $display("stamp floor %.2f ps, %0d stamps beyond their bound", floor_ns * 1000.0, failures);
+    $display("stamp floor %.2f ps, %0d stamps beyond their bound, %0d with a wrong status",
+             floor_ns * 1000.0, failures, status_failures);
   endtask
 
   // One write alone that changes the applied rate to the clamp of rate,
@@ -1572,38 +1738,53 @@
     mtsu_model_set_rate(real'(w + TT_RATE_EDGES) * CORE_PERIOD_NS,
                         tt_clamp(rate, longint'(RATE_NOMINAL), limit));
     start_ns = real'(w + TT_RATE_EDGES) * CORE_PERIOD_NS;
-    tt_phase_start.push_back(start_ns - 2_000.0);
-    tt_phase_change.push_back(w + TT_RATE_EDGES);
-    tt_phase_name.push_back(name);
+    tt_phase_add(name, start_ns - 2_000.0, w + TT_RATE_EDGES, 1'b0, 1'b0);
     #(2.0 * interval_ns() + 4_000.0);
     tt_snapshot(name, s);
+  endtask
+
+  // nominal rate and reset limit again, with a new anchor
+  task automatic tt_rate_restore();
+    longint w;
+
+    @(negedge clk);
+    w = longint'(core_cycles) + 4;
+    tt_write_at(R_RATE_HI, {20'h0, 12'(RATE_NOMINAL >> 32)}, w);
+    mtsu_model_set_rate(real'(w + TT_RATE_EDGES) * CORE_PERIOD_NS, longint'(RATE_NOMINAL));
+    repeat (100) @(posedge clk);
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(TT_RESET_LIMIT));
+    reg_write(R_RATE_LIMIT, 32'(TT_RESET_LIMIT));
+    repeat (100) @(posedge clk);
+    check_start = 1'b0;
+    anchor_tod();
+    tod_monitor_on = 1'b0;
   endtask
 
   // Back-to-back frames with ideal lane clocks. After a stretch at the
   // nominal rate, one change alone by the reset limit, one alone to the
   // largest limit, then RATE swinging between the two clamps of the largest
-  // limit 360 edges apart, each change with a PPS pulse from 3 edges before
-  // its 28 edges to 2 edges after them.
+  // limit 360 edges apart, each change with a PPS pulse from 31 edges
+  // before it to 2 edges after it.
   task automatic test_rate_change_stamps();
     longint nominal = longint'(RATE_NOMINAL);
-    longint largest = 64'hFFFF_FFFF;
-    longint reset_limit = 64'h0B65_C6D6;
-    longint fast = nominal + (64'sd1 <<< 33);
+    longint fast;
     real    last_ns;
     int     index = 0;
-    longint w;
+    snap_t  s;
 
+    tt_rate_reset();
+    fast = nominal + longint'(tt_swing) * (64'sd1 <<< 33);
     set_ready(READY_ALWAYS);
     mtsu_model_ref_init(seed);
     bring_up();
     tod_monitor_on = 1'b0;
     tt_anchor("rate change");
+    snapshot(s);
+    mtsu_model_ref_tb_anchor(s.t_ns, s.tbase);
     traffic(0, 1, 64, 64, 0, 0);
     settle();
     scoreboards[0].keep_stamps = 1'b1;
-    tt_phase_start.push_back(0.0);
-    tt_phase_change.push_back(0);
-    tt_phase_name.push_back("at the nominal rate");
+    tt_phase_add("at the nominal rate", 0.0, 0, 1'b0, 1'b0);
 
     // captures against the reference
     reg_write(REF_PPS_MIN_WIDTH, 32'd20);
@@ -1613,20 +1794,21 @@
 
     // changes alone, up by the reset limit, then up to the largest limit
     tt_rate_change_alone("one change at the reset limit", R_RATE_HI,
-                         {20'h0, 12'(fast >>> 32)}, fast, reset_limit);
-    u_tod_mon.set_limits(RATE_NOMINAL, 32'(largest));
-    tt_rate_change_alone("one change to the largest limit", R_RATE_LIMIT, 32'(largest), fast,
-                         largest);
+                         {20'h0, 12'(fast >>> 32)}, fast, TT_RESET_LIMIT);
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(TT_LARGEST_LIMIT));
+    tt_rate_change_alone("one change to the largest limit", R_RATE_LIMIT, 32'(TT_LARGEST_LIMIT),
+                         fast, TT_LARGEST_LIMIT);
 
     // a change of R every 360 edges
-    for (int d = -TT_LEAD_EDGES - 3; d <= 2; d++) begin
-      longint rate = nominal + ((index % 2 == 0) ? -(64'sd1 <<< 33) : (64'sd1 <<< 33));
+    for (int d = -31; d <= 2; d++) begin
+      longint step = longint'(tt_swing) * (64'sd1 <<< 33);
+      longint rate = nominal + ((index % 2 == 0) ? -step : step);
 
-      tt_rate_change_case(index, d, rate, largest, 0.05 + 0.3 * real'(index % 3));
+      tt_rate_change_case(index, d, rate, TT_LARGEST_LIMIT, 0.05 + 0.3 * real'(index % 3));
       if (index == 0) begin
-        tt_phase_start.push_back(real'(tt_rate_edges[$]) * CORE_PERIOD_NS - 2_000.0);
-        tt_phase_change.push_back(tt_rate_edges[$]);
-        tt_phase_name.push_back("swinging at the largest limit");
+        tt_phase_add("swinging at the largest limit",
+                     real'(tt_rate_edges[$]) * CORE_PERIOD_NS - 2_000.0, tt_rate_edges[$], 1'b0,
+                     1'b0);
       end
       index++;
     end
@@ -1635,22 +1817,109 @@
 
     drain(50000.0);
     tt_rate_stamp_check(last_ns);
-    $display("captures: %0d in the 28 edges, worst %.2f ps from the definition, %0d outside them, worst %.2f ps, worst %.2f ps from the scale of R(n + 28)",
-             tt_captures_in, tt_capture_worst_in * 1000.0, tt_captures_out,
-             tt_capture_worst_out * 1000.0, tt_capture_worst_lead * 1000.0);
+    $display("captures: %0d, worst %.2f ps from the definition and %.2f ps from the true instant",
+             tt_captures, tt_capture_worst_def * 1000.0, tt_capture_worst_true * 1000.0);
+    tt_rate_restore();
+  endtask
 
-    // nominal rate and reset limit for the closing snapshot
-    @(negedge clk);
-    w = longint'(core_cycles) + 4;
-    tt_write_at(R_RATE_HI, {20'h0, 12'(nominal >>> 32)}, w);
-    mtsu_model_set_rate(real'(w + TT_RATE_EDGES) * CORE_PERIOD_NS, nominal);
-    repeat (100) @(posedge clk);
-    u_tod_mon.set_limits(RATE_NOMINAL, 32'(reset_limit));
-    reg_write(R_RATE_LIMIT, 32'(reset_limit));
-    repeat (100) @(posedge clk);
-    check_start = 1'b0;
-    anchor_tod();
+  // Frames of 64 to 256 bytes with one PCS lane 8 blocks short of the
+  // deskew depth behind the others, so that a stamp is converted long
+  // after its wire time. After a stretch at the nominal rate, RATE swings
+  // between the clamps of the largest limit CHANGES times, SPACING edges
+  // apart, and a step of 1 us lands on the last change. Its epoch tells
+  // which stamps were converted at or after that edge.
+  task automatic test_rate_burst_stamps();
+    longint nominal = longint'(RATE_NOMINAL);
+    longint amount = 1000;
+    int     changes = 5;
+    int     spacing = 200;
+    longint first;
+    longint b;
+    real    last_ns;
+    snap_t  s;
+
+    void'($value$plusargs("CHANGES=%d", changes));
+    void'($value$plusargs("SPACING=%d", spacing));
+    tt_rate_reset();
+    exact_skew = DESKEW - 8;
+    set_ready(READY_ALWAYS);
+    bring_up();
     tod_monitor_on = 1'b0;
+    tt_anchor("rate burst");
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(TT_LARGEST_LIMIT));
+    reg_write(R_RATE_LIMIT, 32'(TT_LARGEST_LIMIT));
+    traffic(0, 1, 64, 256, 1, 3);
+    settle();
+    scoreboards[0].keep_stamps = 1'b1;
+    tt_phase_add("at the nominal rate", 0.0, 0, 1'b1, 1'b0);
+    #10_000.0;
+
+    // the burst, with the step requested 59 edges before its last change
+    tt_load_step(amount);
+    tt_snapshot("before the burst", s);
+    @(negedge clk);
+    first = longint'(core_cycles) + 100;
+    tt_phase_add($sformatf("burst of %0d changes", changes),
+                 real'(first) * CORE_PERIOD_NS - 2_000.0, first, 1'b1, 1'b0);
+    for (int i = 0; i < changes; i++) begin
+      longint step = longint'(tt_swing) * (64'sd1 <<< 33);
+      longint rate = nominal + ((i % 2 == 0) ? step : -step);
+
+      b = first + longint'(i * spacing);
+      if (i == changes - 1) begin
+        mtsu_model_tod_step(s.epoch, 0, 0, int'(amount));
+        tt_issue_at(amount, b - TT_LAND_EDGES);
+      end
+      tt_rate_hi_at(b, rate, TT_LARGEST_LIMIT);
+    end
+    tt_land_edge = b;
+    tt_land_epoch = (s.epoch + 1) & 32'hFFFF;
+    tt_span_changes = (tt_swing != 0) ? changes : 0;
+    tt_wait_edge(b + 3000);
+    last_ns = real'(b + 2000) * CORE_PERIOD_NS;
+
+    drain(50000.0);
+    tt_rate_stamp_check(last_ns);
+    tt_rate_restore();
+  endtask
+
+  // Frames of 64 to 256 bytes. After a stretch at the nominal rate, RATE
+  // moves to the upper clamp of the largest limit, and after 20,000 edges
+  // the steady stretch starts, whose stamps must keep the floor on every
+  // PCS lane, with no error that grows with the lane.
+  task automatic test_rate_limit_stamps();
+    longint fast;
+    longint b;
+    real    last_ns;
+    snap_t  s;
+
+    tt_rate_reset();
+    fast = longint'(RATE_NOMINAL) + longint'(tt_swing) * (64'sd1 <<< 33);
+    set_ready(READY_ALWAYS);
+    bring_up();
+    tod_monitor_on = 1'b0;
+    tt_anchor("largest limit");
+    u_tod_mon.set_limits(RATE_NOMINAL, 32'(TT_LARGEST_LIMIT));
+    reg_write(R_RATE_LIMIT, 32'(TT_LARGEST_LIMIT));
+    traffic(0, 1, 64, 256, 1, 3);
+    settle();
+    scoreboards[0].keep_stamps = 1'b1;
+    tt_phase_add("at the nominal rate", 0.0, 0, 1'b1, 1'b0);
+    #20_000.0;
+
+    @(negedge clk);
+    b = longint'(core_cycles) + 40;
+    tt_rate_hi_at(b, fast, TT_LARGEST_LIMIT);
+    tt_phase_add("after the change to the upper clamp", real'(b) * CORE_PERIOD_NS - 2_000.0, b,
+                 1'b1, 1'b0);
+    tt_phase_add("steady at the upper clamp", real'(b + 20_000) * CORE_PERIOD_NS, b, 1'b1, 1'b1);
+    tt_wait_edge(b + 20_000 + 23_000);
+    tt_snapshot("largest limit", s);
+    last_ns = real'(b + 20_000 + 22_000) * CORE_PERIOD_NS;
+
+    drain(50000.0);
+    tt_rate_stamp_check(last_ns);
+    tt_rate_restore();
   endtask
 
   // ==========================================================================
@@ -1672,6 +1941,8 @@
       "rate_write_edge":   test_rate_write_edge();
       "applied_edge":      test_applied_edge();
       "rate_change_stamps": test_rate_change_stamps();
+      "rate_burst_stamps": test_rate_burst_stamps();
+      "rate_limit_stamps": test_rate_limit_stamps();
       default:             found = 1'b0;
     endcase
   endtask
