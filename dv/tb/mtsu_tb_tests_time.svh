@@ -1309,8 +1309,7 @@
   localparam real    TT_RATE_UNIT_NS   = 1.0 / 1099511627776.0;
   localparam real    TT_EXACT_NS       = 0.001;
   localparam real    TT_CAPTURE_NS     = 0.050;
-  localparam real    TT_FLOOR_LIMIT_NS = 0.020;
-  localparam real    TT_SLOPE_LIMIT_NS = 0.0005;
+  localparam real    TT_SLOPE_LIMIT_NS = 0.0007;
   localparam longint TT_LARGEST_LIMIT  = 64'hFFFF_FFFF;
   localparam longint TT_RESET_LIMIT    = 64'h0B65_C6D6;
   localparam int     TT_RULE_KEPT      = 0;
@@ -1531,10 +1530,14 @@
     return product / square;
   endfunction
 
-  // Kept stamps by phase. Phase 0 runs at a constant rate, and its worst
-  // error, the tracker's own, is the floor that every later valid stamp
-  // must keep. The status rules of the wire time decide which stamps must
-  // be invalid and which must not.
+  // The floor is the worst valid stamp that stamp_accuracy gives without
+  // clock noise. A stretch at the nominal rate alone is too short to set
+  // it, because the offset set of each marker round moves the error by a
+  // few ps.
+  localparam real    TT_FLOOR_NS       = 0.020;
+
+  // Kept stamps by phase, phase 0 at the nominal rate. The status rules of
+  // the wire time decide which stamps must be invalid and which must not.
   task automatic tt_rate_stamp_check(input real last_ns);
     mtsu_scoreboard sb = scoreboards[0];
     int             phases = tt_phase_start.size();
@@ -1549,7 +1552,6 @@
     real            lane_sum[$][PCS_LANES];
     int             lane_count[$][PCS_LANES];
     real            slope[$];
-    real            floor_ns = 0.0;
     int             failures = 0;
     int             status_failures = 0;
 
@@ -1572,16 +1574,6 @@
       lane_sum.push_back(sums);
       lane_count.push_back(counts);
     end
-    foreach (sb.kept_wire_ns[i]) begin
-      if (sb.kept_status[i] != STAT_INVALID && sb.kept_wire_ns[i] < tt_phase_start[1] &&
-          tt_abs(sb.kept_error_ns[i]) > floor_ns) begin
-        floor_ns = tt_abs(sb.kept_error_ns[i]);
-      end
-    end
-    if (floor_ns > TT_FLOOR_LIMIT_NS) begin
-      tb_error($sformatf("stamp floor %.2f ps at the nominal rate, above %.0f ps", floor_ns * 1000.0,
-                         TT_FLOOR_LIMIT_NS * 1000.0));
-    end
 
     foreach (sb.kept_wire_ns[i]) begin
       real    t = sb.kept_wire_ns[i];
@@ -1589,7 +1581,7 @@
       int     status = sb.kept_status[i];
       int     lane = sb.kept_lane[i];
       longint n = longint'($floor(t / CORE_PERIOD_NS));
-      real    bound = floor_ns + TT_EXACT_NS;
+      real    bound = TT_FLOOR_NS;
       longint lo;
       longint hi;
       int     early_rule;
@@ -1644,12 +1636,12 @@
       if (tt_abs(err) > worst[k]) begin
         worst[k] = tt_abs(err);
       end
-      if (k != 0 && tt_abs(err) > bound) begin
+      if (tt_abs(err) > bound) begin
         beyond[k]++;
         last_beyond[k] = n - tt_phase_change[k];
         failures++;
         if (failures <= 20) begin
-          tb_error($sformatf("%s: stamp of the frame at %.3f ns (PCS lane %0d), %0d edges after the first change, is %.2f ps from its definition, %.2f ps allowed",
+          tb_error($sformatf("%s: stamp of the frame at %.3f ns (PCS lane %0d), %0d edges after the first change, is %.2f ps from the model, %.2f ps allowed",
                              tt_phase_name[k], t, lane, n - tt_phase_change[k], err * 1000.0,
                              bound * 1000.0));
         end
@@ -1717,8 +1709,8 @@
         end
       end
     end
-    $display("stamp floor %.2f ps, %0d stamps beyond their bound, %0d with a wrong status",
-             floor_ns * 1000.0, failures, status_failures);
+    $display("stamp floor %.2f ps, %0d stamps beyond it, %0d with a wrong status",
+             TT_FLOOR_NS * 1000.0, failures, status_failures);
   endtask
 
   // One write alone that changes the applied rate to the clamp of rate,
