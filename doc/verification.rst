@@ -111,6 +111,10 @@ SMALL          0         Minimum-size frames in the buffer-full test
 MAXLEN         128       MAX_LEN in bytes in the frame check truncation test
 EARLIEST       random    Slip of the earliest PCS lane (1) or of another lane (0)
                          in the random frame check test
+CHANGES        5         Changes of the applied rate in the rate burst test
+SPACING        200       Edges between those changes
+SWING          1         0 keeps every rate that the rate tests write at the nominal
+                         value
 WATCHDOG       600000    Core cycles after which a test fails as hung
 ============== ========= =========================================================
 
@@ -201,8 +205,9 @@ delivery window of their own.
 
 The model records each frame's bytes from the destination address to the
 FCS, the round r and PCS lane k of its start block, and its wire time
-W(r) + k x 640 ps, where W(r) is the earliest time at which the first
-sync-header bit of any block of round r crosses the PMA.
+W(r) + k x 0.368 T, where W(r) is the earliest time at which the first
+sync-header bit of any block of round r crosses the PMA and T the nominal
+core period, which is the period of the testbench core clock.
 
 The time of day and the time base start from zero and begin to advance
 within 32 core cycles of the core reset release, so the model takes no start
@@ -211,12 +216,23 @@ is linear, so the time of day at instant t in the anchor's epoch is the
 anchored value plus (t - t_anchor) x rate / core period. A test that changes
 the applied rate gives the model the instant of the edge on which R(n) takes
 the new value, and the scale is then linear between those instants, so the
-wire time of every frame is taken at the rate of its own instant. Each commanded step
+wire time of every frame is taken at R(n) of the edge interval that holds
+it (interface specification, section 7.5). Each commanded step
 adds its signed amount to the offset of the following epoch, and a change of
 latency or asymmetry adds a zero step. The expected stamp of a frame in epoch
 e is its wire time on the scale of epoch e, less the latency and asymmetry
 registers in force for e. Every later snapshot is checked against the same
 arithmetic.
+
+The model also applies the two status rules of the wire time (interface
+specification, section 7.6) for a given converting edge m. A stamp must be
+invalid when its wire time lies after edge m or 8,192 ns or more before it,
+or when more than four changes of the applied rate lie between them. A
+change counts when it lies at an edge b <= m, R(b - 1) differs from R(b)
+and the wire time lies before edge b. The testbench does not see edge m, so
+a test bounds it by the wire time and by the end of the delivered frame, and
+a step whose landing edge is known splits the stamps by their epoch into
+those converted before that edge and those converted at or after it.
 
 For the PPS output the model gives the interval from the time of day at a
 core edge to the next instant that lies a given offset past a whole multiple
@@ -514,17 +530,28 @@ applied_edge            RATE_HI, NOMINAL_HI and RATE_LIMIT each written with two
                         from 4 before to 10 after the edge at which the write takes      first APPLIED_LO read, snapshots
                         effect, and followed by an APPLIED_HI read. APPLIED_HI and       equal to the model bit for bit
                         APPLIED_LO are also read once after the core reset
-rate_change_stamps      Back-to-back 64-byte frames on one port, ideal lane clocks at    Every PPS_TB and PPS_OFS within
-                        +100 ppm. After 10 us at the nominal rate, RATE raised by the    1 ps of C = E(n) - f(c) x R(n),
-                        reset limit and then RATE_LIMIT raised to the largest value,     and within 1 ps plus f(c) times
-                        each alone for two marker intervals. Then RATE swings between    the change when n lies in the 28
-                        the two clamps of the largest limit 34 times, 360 edges apart,   edges before R changes. Every
-                        with one PPS pulse per change on edge n, from 31 edges before    valid stamp within the worst
-                        the change of R to 2 edges after it                              error of the nominal stretch
-                                                                                         plus 1 ps, and plus its fraction
-                                                                                         of a cycle times the change in
-                                                                                         those 28 edges. Worst error per
-                                                                                         1,000 edges after each change
+rate_change_stamps      Back-to-back 64-byte frames on one port, ideal lane clocks at    PPS_TB and PPS_OFS within 1 ps of
+                        +100 ppm. After 10 us at the nominal rate, RATE raised by the    the capture the model gives, C =
+                        reset limit and then RATE_LIMIT raised to the largest value,     E(n) - f(c) x R(n - 1), and
+                        each alone for two marker intervals. Then RATE swings between    within 50 ps of the true instant.
+                        the two clamps of the largest limit 34 times, 360 edges apart,   Every valid stamp within the
+                        with one PPS pulse per change on edge n, from 31 edges before    floor of 20 ps from the model, no
+                        the change of R to 2 edges after it                              stamp invalid that the status
+                                                                                         rules keep. Worst error per 1,000
+                                                                                         edges after each change
+rate_burst_stamps       Frames of 64 to 256 bytes on one port at depth 128, one PCS lane Every stamp valid and within the
+                        120 blocks behind the others. After 10 us at the nominal rate,   20 ps floor, except that with
+                        RATE swings between the clamps of the largest limit CHANGES      five changes every stamp whose
+                        times (5 and 4), 200 edges apart, and a step of 1 us lands on    wire time precedes all five and
+                        the last change, so the epoch of a stamp tells on which side of  that carries the new epoch must
+                        it the stamp was converted                                       be invalid. At least 5 stamps
+                                                                                         span all the changes
+rate_limit_stamps       Frames of 64 to 256 bytes on one port. After 20 us at the        Every stamp valid and within the
+                        nominal rate, RATE moves to the upper clamp of the largest       20 ps floor, at least 10 on every
+                        limit, and from 20,000 edges after the change the rate stays     PCS lane in the steady stretch,
+                        there for 22,000 edges                                           and a slope of the mean error
+                                                                                         over the lane within 0.7 ps per
+                                                                                         lane of that at the nominal rate
 ======================= ================================================================ ==================================
 
 4.1 Reference capture tests
@@ -538,8 +565,9 @@ while the code is that of the true edge. The code reads a random wrong value
 from the true edge until a random instant before the second rising core edge
 after it. The model (``mtsu_model_ref.c``) decides every candidate, missing
 pulse, run and calibration from the true edges, and gives the capture C =
-E(n) - f(c) x R(n) with the table in force and the offset of the true
-instant. Every check reads REF_IRQ_STATUS (and clears it), the level of
+E(n) - f(c) x R(n - 1) with the table in force and the offset of the true
+instant. E(n) and R(n - 1) follow the rate changes that a test gives the
+model, and are those of the single rate of the anchor when it gives none. Every check reads REF_IRQ_STATUS (and clears it), the level of
 ``irq``, the nine counters, REF_STATUS, PPS_OFS and PPS_TB against the model,
 at an instant where no decision is due. PPS_OFS and PPS_TB must be within 1
 ps of the model's capture with the same table, and within 50 ps of the true
@@ -748,36 +776,72 @@ fcs_random_p1_d64_s88          Valid stamps 7.3 ns early on frames whose bytes t
                                the earliest PCS lane left whole, from the slip to the
                                lane's next marker
 rate_change_stamps_p1_d64_s88  Valid stamps up to 2.97 ns from their definition after a
-                               change of the applied rate, and captures that take the new
-                               rate 30 edges before the time base
+                               change of the applied rate, and captures up to 7.4 ps from
+                               theirs for a pulse on the edge of a change or in the 30
+                               edges before it
+rate_burst_stamps_p1_d128_s93  Stamps converted after five changes that all follow their
+                               wire time are not invalid, and valid stamps are up to
+                               4.3 ns from their definition
+rate_burst_stamps_p1_d128_s94  Valid stamps up to 4.3 ns from their definition across
+                               four changes
+rate_limit_stamps_p1_d64_s95   Valid stamps up to 1.9 ns from the model for 20,000 edges
+                               after the change, then an error that falls by 1.4 ps per
+                               PCS lane (34 ps worst)
 ============================== ===========================================================
 
-The following table gives the figures of ``rate_change_stamps``, which are
-equal in the two simulators.
-The floor is the worst stamp error over 1,402 stamps of the nominal stretch
-(rms 3.97 ps), which is the tracker's own error with ideal lane clocks, and
-f is the fraction of a core cycle at which the instant lies.
+The rate tests hold every valid stamp to a floor of 20 ps from the model,
+the worst valid stamp that ``stamp_accuracy`` measured without clock noise
+(section 7). With ideal lane clocks this is the error of the trackers and
+the offset set, which moves by a few ps with each marker round, and section
+7.1 of the interface specification allows no further error around a
+change. Captured instants must lie within 1 ps of the model's C and within
+50 ps of the true instant (interface specification, section 8.8).
+
+The rate that ``rate_limit_stamps`` reaches (about 2,246 ppm) moves a
+position term counted in time-base units by k x 1.44 ps from one counted
+in core cycles, which the floor alone does not resolve on every lane. Its
+steady stretch therefore also fits a line to the mean error of each PCS
+lane, and the slope may differ from that at the nominal rate by at most
+0.7 ps per lane (13 ps at k = 19).
+
+With ``+SWING=0`` every rate that the tests write is the nominal one, so the
+same checks run at a constant rate. The four runs above then pass in both
+simulators, with a worst valid stamp of 18.7 ps over the four.
+
+The following table gives the figures of the four runs with the current
+design, which are equal in the two simulators.
 
 ================================= ============================== ==============================
-Case                              Seen                           Allowed (section 7.1)
+Case                              Seen                           Allowed
 ================================= ============================== ==============================
-Stamps, one change by the reset   up to 70.6 ps, 1,191 of 4,727  12.1 ps floor, plus f x 0.17 ps
-limit (0.17 ps per cycle)         stamps beyond the floor, the   in the 28 edges before the
-                                  last 4,029 edges after it      change
-Stamps, one change to the         up to 1,273 ps for the first   12.1 ps floor, plus f x 3.7 ps
-largest limit (3.7 ps per cycle)  2,000 edges, then 18 to 24 ps  in the 28 edges before the
-                                  up to 17,000 edges, the end    change
-                                  of the phase. 2,102 of 4,738
-                                  stamps beyond the floor
-Stamps, 34 changes of 7.8 ps per  up to 2,972 ps, 3,623 of       12.1 ps floor, plus f x 7.8 ps
-cycle 360 edges apart             3,757 stamps beyond the floor  in the 28 edges before a change
-Captures, pulse on edge n with R  PPS_TB and PPS_OFS 5.08 ps     1 ps (definition exact)
-changing 30 or 29 edges later     and 2.74 ps off, that is f(c)
-                                  times the change
-Captures, pulse in the 28 edges   28 of 28 within f(c) times     1 ps plus f(c) times the
-before the change                 the change (worst 7.43 ps)     change
-Captures, pulse 31 edges before   exact (0.01 ps)                1 ps
-or 0 to 2 edges after the change
+rate_change_stamps, nominal       1,402 stamps, worst 12.1 ps,   20 ps
+stretch                           rms 3.97 ps
+One change by the reset limit     up to 70.6 ps, 1,174 of 4,727  20 ps
+(0.17 ps per cycle)               stamps beyond the floor, the
+                                  last 4,029 edges after it
+One change to the largest limit   up to 1,273 ps, 688 of 4,738   20 ps
+(3.7 ps per cycle)                beyond the floor, the last
+                                  14,461 edges after it
+34 changes of 7.8 ps per cycle    up to 2,972 ps, 3,552 of 3,757 20 ps
+360 edges apart                   beyond the floor
+Captures, pulse on edge n from    31 of 34 beyond 1 ps of the    1 ps of C, 50 ps of the true
+30 edges before a change to the   definition (worst 7.44 ps),    instant
+change                            worst 9.47 ps from the true
+                                  instant
+rate_burst_stamps, five changes   17 stamps that must be         Invalid
+200 edges apart, wire time before invalid, none of them invalid
+all five, new epoch
+Other stamps of the burst         262 of 458 beyond the floor,   20 ps, valid
+                                  worst 4,341 ps
+rate_burst_stamps, four changes   212 of 419 beyond the floor,   20 ps, valid
+200 edges apart                   worst 4,338 ps, 37 stamps span
+                                  all four changes, none invalid
+rate_limit_stamps, 20,000 edges   1,483 of 2,431 beyond the      20 ps
+after the change                  floor, worst 1,911 ps
+Steady stretch at the upper clamp 685 of 2,524 beyond the floor, 20 ps, slope within 0.7 ps
+                                  worst 34.2 ps, slope -1.40 ps  per lane of the nominal one
+                                  per lane against -0.07 ps at
+                                  the nominal rate
 ================================= ============================== ==============================
 
 5. Cover points
