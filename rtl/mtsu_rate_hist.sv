@@ -68,11 +68,15 @@ module mtsu_rate_hist
   // Nominal time
   // ==========================================================================
 
-  // Segment i starts i cycles after segment 0, so each one holds its bits of
-  // the whole sum i cycles late, and the upper segments are realigned below.
+  // N starts on the edge on which the published time base does, so the two
+  // are equal while the applied rate stays nominal. Segment i starts i
+  // cycles after segment 0 and holds its bits of the whole sum i cycles late,
+  // and the upper segments are realigned below.
+  localparam int NOM_LAG = 22;
+  localparam int RUN_W = NOM_LAG + NSEGS;
   localparam logic [NOM_W-1:0] NOM_STEP = NOM_W'(RATE_NOMINAL);
 
-  logic [ NSEGS-1:0]             run_q;
+  logic [ RUN_W-1:0]             run_q;
   logic [ NSEGS-1:0][NSEG_W-1:0] acc_q;
   logic [ NSEGS-2:0]             acc_cy_q;
   logic [2:1][NSEG_W-1:0]        acc1_q;
@@ -88,19 +92,19 @@ module mtsu_rate_hist
       acc2_q   <= '0;
       nom_q    <= '0;
     end else begin
-      run_q <= {run_q[NSEGS-2:0], 1'b1};
+      run_q <= {run_q[RUN_W-2:0], 1'b1};
 
       // segmented adds
-      if (run_q[0]) begin
+      if (run_q[NOM_LAG]) begin
         {acc_cy_q[0], acc_q[0]} <= {1'b0, acc_q[0]} + {1'b0, NOM_STEP[NSEG_W-1:0]};
       end
       for (int i = 1; i < NSEGS - 1; i++) begin
-        if (run_q[i]) begin
+        if (run_q[NOM_LAG+i]) begin
           {acc_cy_q[i], acc_q[i]} <= {1'b0, acc_q[i]} + {1'b0, NOM_STEP[i*NSEG_W+:NSEG_W]}
                                      + (NSEG_W + 1)'(acc_cy_q[i-1]);
         end
       end
-      if (run_q[NSEGS-1]) begin
+      if (run_q[RUN_W-1]) begin
         acc_q[NSEGS-1] <= acc_q[NSEGS-1] + NOM_STEP[(NSEGS-1)*NSEG_W+:NSEG_W]
                           + NSEG_W'(acc_cy_q[NSEGS-2]);
       end
@@ -372,12 +376,26 @@ module mtsu_rate_hist
     end
   end
 
+  // set while every rate_tb since the reset was nominal
+  logic nominal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nominal_q <= 1'b1;
+    end else begin
+      nominal_q <= nominal_q && rate_tb == RATE_NOMINAL;
+    end
+  end
+
   assign tb_advance = tod.tb - tb_prev_q;
   assign rate_trunc = TB_W'(rate_tb_prev_q >> DROP_W);
 
   a_rate_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
     tb_prev_q != '0 |-> tb_advance == rate_trunc || tb_advance == rate_trunc + 1'b1);
+
+  a_nom_equals_tb :
+  assert property (@(posedge clk) disable iff (!rst_n) nominal_q |-> nom == tod.tb);
 
   a_nom_step :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,0 +1,3 @@
+rtl/mtsu_pkg.sv
+rtl/mtsu_rate_hist.sv
+dv/unit/tb_rate_hist.sv
