@@ -280,7 +280,8 @@ Port            Direction Meaning
 
 The following table lists the fields of ``hist``, where a
 change lies at edge b when R(b − 1) differs from R(b), and ρ(R) is R over
-``RATE_NOMINAL`` with ``RHO_FRAC_W`` fraction bits, truncated.
+``RATE_NOMINAL`` with ``RHO_FRAC_W`` fraction bits, truncated or one unit
+above it (section 4.13).
 
 ========================== ==========================================================
 Field                      Value for edge n
@@ -2633,3 +2634,103 @@ TDC table             64     128    ``fakeregfile_64x64`` 2 x 1
 The default build holds 214 macros (104 per port and 6 in the reference
 capture unit), and the reduced build of the layout (one port, deskew depth
 16) holds 78.
+
+4.13 Rate history
+-----------------
+
+``mtsu_rate_hist`` holds the nominal time N, delays the applied rate into
+step with the published time base and keeps the recent changes of the
+applied rate. One instance in ``mtsu_top`` serves every port and the
+reference capture. Its ports and the fields of ``hist`` are given in
+section 3.11.
+
+Nominal time
+~~~~~~~~~~~~
+
+N is an 88-bit count (48 integer and 40 fraction bits) that adds
+``RATE_NOMINAL`` on every edge. The add is split into four segments of 22
+bits, each taking the carry of the one below a cycle later. Segment i starts
+i cycles after segment 0, so it holds its bits of the whole sum i cycles
+late, and the upper three segments are realigned before ``nom`` takes bits
+87:24. N starts on the edge on which the time base starts. Counting the
+cycle in which the reset is released as cycle 0, ``nom`` is zero up to cycle
+27 and (c − 27) × ``RATE_NOMINAL``, truncated to 16 fraction bits, in cycle
+c after that. ``tod.tb`` of the time-of-day counter follows the same rule
+with the applied rate, so ``nom`` equals ``tod.tb`` for as long as every
+applied rate since the reset has been nominal.
+
+Rate alignment
+~~~~~~~~~~~~~~
+
+The rate visible on ``rate`` in cycle c is the difference between the time
+base published in cycle c + 28 and the one published in cycle c + 27
+(section 4.8), which is R(n) for the edge n that ``tod`` shows in cycle
+c + 27. ``rate_tb`` is therefore ``rate`` delayed by 27 registers. They
+reset to ``RATE_NOMINAL``, the reset value of the applied rate, so
+``rate_tb`` is correct from the release of the reset on.
+
+Rate over nominal
+~~~~~~~~~~~~~~~~~
+
+ρ is formed without a divider as floor(R × K / 2^44), where the constant
+K = ceil(2^72 / ``RATE_NOMINAL``) = 0x93333334. K exceeds 2^72 /
+``RATE_NOMINAL`` by less than one and R is below 2^44, so the product
+exceeds R × 2^28 / ``RATE_NOMINAL`` by less than one. The result is the
+truncated ρ or one unit above it. An exact floor would need a 73-bit
+constant. One unit of ρ moves a mapped instant by 2^−28 of its distance
+from the change, which is below 0.04 ps over the whole window.
+
+The multiply takes six stages: eight partial products of 11 by 16 bits, a
+carry-save tree to two vectors, and four segment adds of 19 bits. It starts
+from the first register of the rate delay, because the rate arrives late in
+the cycle, and its result passes 21 further registers, so that ρ(R(n − 1))
+is ready in the cycle in which ``tod`` shows edge n. Results that come from
+the reset values of the pipeline are replaced by 2^28, the ρ of the nominal
+rate, which is what the rate delay holds after the reset.
+
+Change table
+~~~~~~~~~~~~
+
+A change flag is formed between the first two registers of the rate delay
+and travels with them, so the table sees a register and not a 44-bit
+compare. In the cycle in which ``tod`` shows edge n and the
+flag is set, N(n), the low 32 bits of E(n) and ρ(R(n − 1)) enter
+``seg[0]``, every entry moves down by one and ``seg[3]`` becomes the
+horizon. Each entry carries its age in edges. An entry leaves the window
+after an age of 4,710 edges, which is the last count for which
+N(n) − N(b) < 2^29 holds, because the window is 4,710.4 nominal cycles long.
+The window ends 0.4 cycle away from a whole count, so the truncation of N
+cannot move it, and the age compare replaces a 32-bit subtraction per entry.
+An entry that leaves the window stays invalid until it is pushed out.
+
+The set of edge n is published in the cycle after ``tod`` shows that edge.
+Its time of day, rate and nominal time are registered copies of ``tod``,
+``rate_tb`` and ``nom``, and the table and horizon are the table registers
+themselves, so every field belongs to the same edge.
+
+Assertions
+~~~~~~~~~~
+
+The unit asserts that the published time base advances by ``rate_tb`` of
+the cycle before, truncated to 16 fraction bits, or one unit more, that
+``nom`` advances by the nominal rate and equals ``tod.tb`` while the rate has
+stayed nominal, that valid entries are newest first with rising ages and lie
+in the window, that a valid horizon lies behind a valid ``seg[3]``, and that
+the set and a new entry carry the values of their edge.
+
+Unit test
+~~~~~~~~~
+
+``dv/unit/tb_rate_hist.sv`` drives the rate and a time base that starts and
+advances as section 4.8 gives, with random values in the other time-of-day
+fields. It computes the expected set from the definitions of section 3.11,
+the window as a compare of N values and ρ in exact integer arithmetic, and
+checks ``nom``, ``rate_tb`` and every field of ``hist`` in every cycle, with
+ρ allowed one unit above the floor. The rates include small and large
+steps, random 44-bit words, 1 and 2^44 − 1. The sequence runs a change in
+the first cycle after the release, eight changes on consecutive edges, six
+changes 700 edges apart, long quiet stretches in which every entry ages out,
+a change on the edge on which the oldest held entry leaves the window and on
+the edges before and after it, random bursts, and a core reset with changes
+in the table and in the multiply. It also requires that a full table, a
+valid horizon and an expired entry were seen.

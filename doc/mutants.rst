@@ -182,6 +182,28 @@ rows of the other units were not run again for this draw, except the four
 ``frame_out`` rows m11, m14, m19 and m23, which the frame check changes
 reach and which were all killed.
 
+2.3 Rate history rows
+---------------------
+
+When the rate history unit joined the design, two rows were added for
+``mtsu_rate_hist`` by hand rather than drawn, each aimed at a rule of the
+change table. m43 (control) moves the oldest entry to the horizon with the
+valid bit of the edge before, so an entry that leaves the window on the edge
+of a new change would stay valid as the horizon. m44 (datapath) gives a new
+entry the ρ of the rate after its change instead of the rate before it.
+Their test is ``rate_hist``. The following table gives the counts of their
+first run, with ``run.py --only m43 m44``.
+
+============= ======= ======== ======== ====== ========
+Unit test     Control Datapath Mutants  Killed Survived
+============= ======= ======== ======== ====== ========
+rate_hist     1       1        2        2      0
+============= ======= ======== ======== ====== ========
+
+The first failure of m43 was the horizon order assertion of the unit, and
+of m44 an error from a testbench check of ρ against exact integer
+arithmetic. The table now holds 42 rows.
+
 3. Survivors
 ============
 

@@ -36,6 +36,7 @@ UNITS = [
     ("Lane tracker",     ["mtsu_lane_tracker"]),
     ("Stamp calculator", ["mtsu_stamp*"]),
     ("Time of day",      ["mtsu_tod*"]),
+    ("Rate history",     ["mtsu_rate_hist"]),
     ("Frame output",     ["mtsu_frame_*"]),
     ("Registers",        ["mtsu_regs*", "mtsu_axil_slave"]),
     ("Shared blocks",    ["mtsu_fifo", "mtsu_cdc_fifo", "mtsu_ram_1r1w",

@@ -45,8 +45,9 @@ module mtsu_rate_hist
   localparam int PSEG_W = 19;
   localparam int RECIP_LAT = 6;
 
-  // ρ of R(n - 1) in the cycle in which tod shows edge n
-  localparam int RHO_LAG = RATE_LEAD + 1 - RECIP_LAT;
+  // The multiply starts from the first register of the rate delay, so ρ of
+  // R(n - 1) is ready in the cycle in which tod shows edge n.
+  localparam int RHO_LAG = RATE_LEAD - RECIP_LAT;
 
   // edges for which a change stays inside the window, 4710 at 575 MHz
   localparam int AGE_W = AGE_WIN_W;
@@ -79,7 +80,7 @@ module mtsu_rate_hist
   logic [ RUN_W-1:0]             run_q;
   logic [ NSEGS-1:0][NSEG_W-1:0] acc_q;
   logic [ NSEGS-2:0]             acc_cy_q;
-  logic [2:1][NSEG_W-1:0]        acc1_q;
+  logic [       2:1][NSEG_W-1:0] acc1_q;
   logic [NSEG_W-1:0]             acc2_q;
   logic [  TB_W-1:0]             nom_q;
 
@@ -112,7 +113,7 @@ module mtsu_rate_hist
       // realigned upper bits
       acc1_q <= {acc1_q[1], acc_q[1]};
       acc2_q <= acc_q[2];
-      nom_q  <= {acc_q[3], acc2_q, acc1_q[2][NSEG_W-1:DROP_W-NSEG_W]};
+      nom_q  <= {acc_q[NSEGS-1], acc2_q, acc1_q[2][NSEG_W-1:DROP_W-NSEG_W]};
     end
   end
 
@@ -122,18 +123,17 @@ module mtsu_rate_hist
   // Rate alignment
   // ==========================================================================
 
-  logic [    RATE_W-1:0]              rate_q;
-  logic [ RATE_LEAD:1]                chg_q;
-  logic [ RATE_LEAD:1][ RATE_W-1:0]   rate_d_q;
+  logic [RATE_LEAD:2]             chg_q;
+  logic [RATE_LEAD:1][RATE_W-1:0] rate_d_q;
 
+  // The input is registered before any compare or product, because the
+  // rate arrives late in the cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rate_q   <= RATE_NOMINAL;
       chg_q    <= '0;
       rate_d_q <= {RATE_LEAD{RATE_NOMINAL}};
     end else begin
-      rate_q   <= rate;
-      chg_q    <= {chg_q[RATE_LEAD-1:1], rate != rate_q};
+      chg_q    <= {chg_q[RATE_LEAD-1:2], rate_d_q[1] != rate_d_q[2]};
       rate_d_q <= {rate_d_q[RATE_LEAD-1:1], rate};
     end
   end
@@ -144,29 +144,29 @@ module mtsu_rate_hist
   // Rate over nominal
   // ==========================================================================
 
-  logic [RECIP_LAT:1]                  rho_vld_q;
-  logic [    PP_N-1:0][  PP_W-1:0]     pp_q;
-  prod_t                               sum_q;
-  prod_t                               carry_q;
-  logic [  PSEG_W:0]                   p3_q;
-  prod_t                               sum3_q;
-  prod_t                               carry3_q;
-  logic [  PSEG_W:0]                   p4_q;
-  prod_t                               sum4_q;
-  prod_t                               carry4_q;
-  logic [  PSEG_W:0]                   p5_q;
-  prod_t                               sum5_q;
-  prod_t                               carry5_q;
-  logic [PSEG_W-1:0]                   p6_lo_q;
-  logic [PSEG_W-1:0]                   p6_hi_q;
-  logic [   RHO_W-1:0]                 rho_new;
-  logic [ RHO_LAG:1][RHO_W-1:0]        rho_d_q;
+  logic  [RECIP_LAT:1]            rho_vld_q;
+  logic  [   PP_N-1:0][ PP_W-1:0] pp_q;
+  prod_t                          sum_q;
+  prod_t                          carry_q;
+  logic  [   PSEG_W:0]            p3_q;
+  prod_t                          sum3_q;
+  prod_t                          carry3_q;
+  logic  [   PSEG_W:0]            p4_q;
+  prod_t                          sum4_q;
+  prod_t                          carry4_q;
+  logic  [   PSEG_W:0]            p5_q;
+  prod_t                          sum5_q;
+  prod_t                          carry5_q;
+  logic  [ PSEG_W-1:0]            p6_lo_q;
+  logic  [ PSEG_W-1:0]            p6_hi_q;
+  logic  [  RHO_W-1:0]            rho_new;
+  logic  [  RHO_LAG:1][RHO_W-1:0] rho_d_q;
 
-  prod_t [PP_N-1:0] pp_aligned;
-  prod_t [5:0]      level1;
-  prod_t [3:0]      level2;
-  prod_t [2:0]      level3;
-  prod_t [1:0]      level4;
+  prod_t [   PP_N-1:0]            pp_aligned;
+  prod_t [        5:0]            level1;
+  prod_t [        3:0]            level2;
+  prod_t [        2:0]            level3;
+  prod_t [        1:0]            level4;
 
   always_comb begin
     for (int r = 0; r < RSEGS; r++) begin
@@ -215,35 +215,35 @@ module mtsu_rate_hist
       // partial products
       for (int r = 0; r < RSEGS; r++) begin
         for (int m = 0; m < MSEGS; m++) begin
-          pp_q[r*MSEGS+m] <= PP_W'(rate[r*RSEG_W+:RSEG_W]) * PP_W'(RECIP[m*MSEG_W+:MSEG_W]);
+          pp_q[r*MSEGS+m] <= PP_W'(rate_d_q[1][r*RSEG_W+:RSEG_W]) * PP_W'(RECIP[m*MSEG_W+:MSEG_W]);
         end
       end
 
       // carry-save tree
-      sum_q   <= level4[0];
+      sum_q <= level4[0];
       carry_q <= level4[1];
 
       // final add by segments
-      p3_q     <= {1'b0, sum_q[PSEG_W-1:0]} + {1'b0, carry_q[PSEG_W-1:0]};
-      sum3_q   <= sum_q;
+      p3_q <= {1'b0, sum_q[PSEG_W-1:0]} + {1'b0, carry_q[PSEG_W-1:0]};
+      sum3_q <= sum_q;
       carry3_q <= carry_q;
       p4_q     <= {1'b0, sum3_q[PSEG_W+:PSEG_W]} + {1'b0, carry3_q[PSEG_W+:PSEG_W]}
                   + (PSEG_W + 1)'(p3_q[PSEG_W]);
-      sum4_q   <= sum3_q;
+      sum4_q <= sum3_q;
       carry4_q <= carry3_q;
       p5_q     <= {1'b0, sum4_q[2*PSEG_W+:PSEG_W]} + {1'b0, carry4_q[2*PSEG_W+:PSEG_W]}
                   + (PSEG_W + 1)'(p4_q[PSEG_W]);
-      sum5_q   <= sum4_q;
+      sum5_q <= sum4_q;
       carry5_q <= carry4_q;
-      p6_lo_q  <= p5_q[PSEG_W-1:0];
-      p6_hi_q  <= sum5_q[3*PSEG_W+:PSEG_W] + carry5_q[3*PSEG_W+:PSEG_W] + PSEG_W'(p5_q[PSEG_W]);
+      p6_lo_q <= p5_q[PSEG_W-1:0];
+      p6_hi_q <= sum5_q[3*PSEG_W+:PSEG_W] + carry5_q[3*PSEG_W+:PSEG_W] + PSEG_W'(p5_q[PSEG_W]);
 
-      rho_d_q  <= {rho_d_q[RHO_LAG-1:1], rho_new};
+      rho_d_q <= {rho_d_q[RHO_LAG-1:1], rho_new};
     end
   end
 
-  // Products of rates sampled in reset are replaced, so ρ follows the rate
-  // delay, which resets to the nominal rate.
+  // The pipeline resets to zero and the rate delay to the nominal rate, so
+  // results that left reset are replaced by the nominal ρ.
   assign rho_new = rho_vld_q[RECIP_LAT] ? {p6_hi_q, p6_lo_q[PSEG_W-1:RECIP_SHIFT-2*PSEG_W]}
                                         : RHO_NOMINAL;
 
@@ -251,19 +251,19 @@ module mtsu_rate_hist
   // Change table
   // ==========================================================================
 
-  rate_seg_t  [RATE_SEGS-1:0]            seg_q;
-  logic       [  RATE_SEGS:0][AGE_W-1:0] age_q;
-  logic                                  hor_valid_q;
-  logic       [     OFS_W-1:0]           hor_nom_q;
-  logic       [ RATE_SEGS-1:0]           seg_valid;
-  logic       [  RATE_SEGS:0][AGE_W-1:0] age_next;
-  logic                                  hor_valid;
+  rate_seg_t [RATE_SEGS-1:0]            seg_q;
+  logic      [  RATE_SEGS:0][AGE_W-1:0] age_q;
+  logic                                 hor_valid_q;
+  logic      [    OFS_W-1:0]            hor_nom_q;
+  logic      [RATE_SEGS-1:0]            seg_valid;
+  logic      [  RATE_SEGS:0][AGE_W-1:0] age_next;
+  logic                                 hor_valid;
 
   // ageing, the window closes after AGE_MAX edges
   always_comb begin
     for (int i = 0; i < RATE_SEGS; i++) begin
-      seg_valid[i]   = seg_q[i].valid && (age_q[i] != AGE_MAX);
-      age_next[i]    = seg_q[i].valid ? age_q[i] + 1'b1 : age_q[i];
+      seg_valid[i] = seg_q[i].valid && (age_q[i] != AGE_MAX);
+      age_next[i]  = seg_q[i].valid ? age_q[i] + 1'b1 : age_q[i];
     end
     hor_valid           = hor_valid_q && (age_q[RATE_SEGS] != AGE_MAX);
     age_next[RATE_SEGS] = hor_valid_q ? age_q[RATE_SEGS] + 1'b1 : age_q[RATE_SEGS];
@@ -304,10 +304,10 @@ module mtsu_rate_hist
   // Published set
   // ==========================================================================
 
-  tod_t                    hist_tod_q;
-  logic [RATE_W-1:0]       hist_rate_q;
-  logic [ OFS_W-1:0]       hist_nom_q;
-  logic [ RHO_W-1:0]       hist_rho_q;
+  tod_t              hist_tod_q;
+  logic [RATE_W-1:0] hist_rate_q;
+  logic [ OFS_W-1:0] hist_nom_q;
+  logic [ RHO_W-1:0] hist_rho_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,6 +348,8 @@ module mtsu_rate_hist
 
 `ifndef SYNTHESIS
   initial begin
+    assert (NSEGS == 4 && NSEGS * NSEG_W == NOM_W)
+    else $fatal(1, "nominal time realigned for four segments only");
     assert (PROD_W == 4 * PSEG_W)
     else $fatal(1, "product segments do not cover the product");
     assert ((RECIP_W + RECIP_EXP)'(RECIP) * (RECIP_W + RECIP_EXP)'(RATE_NOMINAL)
@@ -361,10 +363,10 @@ module mtsu_rate_hist
   end
 
   // published time base advances by rate_tb, truncated
-  logic [TB_W-1:0] tb_prev_q;
+  logic [  TB_W-1:0] tb_prev_q;
   logic [RATE_W-1:0] rate_tb_prev_q;
-  logic [TB_W-1:0] tb_advance;
-  logic [TB_W-1:0] rate_trunc;
+  logic [  TB_W-1:0] tb_advance;
+  logic [  TB_W-1:0] rate_trunc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,9 +400,13 @@ module mtsu_rate_hist
   assert property (@(posedge clk) disable iff (!rst_n) nominal_q |-> nom == tod.tb);
 
   a_nom_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(nom) != '0 |-> nom - $past(nom) == TB_W'(RATE_NOMINAL >> DROP_W)
-                      || nom - $past(nom) == TB_W'(RATE_NOMINAL >> DROP_W) + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      nom
+  ) != '0 |-> nom - $past(
+      nom
+  ) == TB_W'(RATE_NOMINAL >> DROP_W) || nom - $past(
+      nom
+  ) == TB_W'(RATE_NOMINAL >> DROP_W) + 1'b1);
 
   for (genvar i = 0; i < RATE_SEGS; i++) begin : g_seg_check
     a_seg_window :
@@ -422,15 +428,22 @@ module mtsu_rate_hist
 
   // one edge in every field of the set
   a_set_coherent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hist.tod == $past(tod) && hist.nom == $past(nom[OFS_W-1:0]) && hist.rate == $past(rate_tb));
+  assert property (@(posedge clk) disable iff (!rst_n) hist.tod == $past(
+      tod
+  ) && hist.nom == $past(
+      nom[OFS_W-1:0]
+  ) && hist.rate == $past(
+      rate_tb
+  ));
 
   a_newest_coherent :
   assert property (@(posedge clk) disable iff (!rst_n)
     hist.seg[0].valid && age_q[0] == '0 |-> hist.seg[0].nom == hist.nom
                                              && hist.seg[0].tb == hist.tod.tb[OFS_W-1:0]
                                              && hist.seg[0].rho == hist.rho
-                                             && hist.rate != $past(rate_tb, 2));
+                                             && hist.rate != $past(
+      rate_tb, 2
+  ));
 `endif
 
 endmodule

@@ -26,13 +26,13 @@ module tb;
   // Unit
   // ==========================================================================
 
-  logic                           clk;
-  logic                           rst_n;
-  tod_t                           tod;
-  logic             [ RATE_W-1:0] rate;
-  logic             [   TB_W-1:0] nom;
-  logic             [ RATE_W-1:0] rate_tb;
-  rate_hist_t                     hist;
+  logic                    clk;
+  logic                    rst_n;
+  tod_t                    tod;
+  logic       [RATE_W-1:0] rate;
+  logic       [  TB_W-1:0] nom;
+  logic       [RATE_W-1:0] rate_tb;
+  rate_hist_t              hist;
 
   mtsu_rate_hist u_dut (
       .clk    (clk),
@@ -54,11 +54,11 @@ module tb;
   // ==========================================================================
 
   // Every array is indexed by the cycle since the release of the reset.
-  logic [RATE_W-1:0] rate_in_a  [MAX_CYCLES];
-  logic [RATE_W-1:0] rate_tb_a  [MAX_CYCLES];
-  logic [  TB_W-1:0] nom_a      [MAX_CYCLES];
-  tod_t              tod_a      [MAX_CYCLES];
-  int                change_a   [HELD];
+  logic [RATE_W-1:0] rate_in_a    [MAX_CYCLES];
+  logic [RATE_W-1:0] rate_tb_a    [MAX_CYCLES];
+  logic [  TB_W-1:0] nom_a        [MAX_CYCLES];
+  tod_t              tod_a        [MAX_CYCLES];
+  int                change_a     [      HELD];
   int                changes;
   logic [     127:0] e_model;
   int                cyc;
@@ -150,7 +150,7 @@ module tb;
       logic want_valid;
       want_valid = 1'b0;
       if (i < changes) begin
-        b   = change_a[i];
+        b = change_a[i];
         age = 64'(nom_a[n]) - 64'(nom_a[b]);
         want_valid = age < WINDOW;
       end
@@ -162,12 +162,11 @@ module tb;
           max_valid = i + 1;
         end
         if (hist.seg[i].nom !== nom_a[b][OFS_W-1:0]) begin
-          fail($sformatf("seg %0d nom %0h, expected %0h", i, hist.seg[i].nom,
-                         nom_a[b][OFS_W-1:0]));
+          fail($sformatf("seg %0d nom %0h, expected %0h", i, hist.seg[i].nom, nom_a[b][OFS_W-1:0]));
         end
         if (hist.seg[i].tb !== tod_a[b].tb[OFS_W-1:0]) begin
-          fail($sformatf("seg %0d tb %0h, expected %0h", i, hist.seg[i].tb,
-                         tod_a[b].tb[OFS_W-1:0]));
+          fail($sformatf("seg %0d tb %0h, expected %0h", i, hist.seg[i].tb, tod_a[b].tb[OFS_W-1:0]
+               ));
         end
         check_rho($sformatf("seg %0d", i), hist.seg[i].rho, rate_tb_at(b - 1));
       end else if (i < changes) begin
