@@ -6,7 +6,8 @@ Melfi-TSU Microarchitecture
 ============
 
 The block is one instance of ``mtsu_top``. It holds the register block, the
-time-of-day counter and one ``mtsu_port`` per receive port. A port holds four
+time-of-day counter, the rate history and one ``mtsu_port`` per receive
+port. A port holds four
 lane front ends, four marker lock engines, four lane-time trackers, the deskew
 unit, the decoder, the stamp calculator and the frame output. All types,
 widths and constants are declared in ``mtsu_pkg``, and the build is set by
@@ -2717,6 +2718,24 @@ the cycle before, truncated to 16 fraction bits, or one unit more, that
 stayed nominal, that valid entries are newest first with rising ages and lie
 in the window, that a valid horizon lies behind a valid ``seg[3]``, and that
 the set and a new entry carry the values of their edge.
+
+Implementation results
+~~~~~~~~~~~~~~~~~~~~~~
+
+The following table gives synthesis results of the unit alone for ASAP7 at
+the slow corner and a 1.739 ns clock, with ideal clocks. The unit is not in
+the default list of ``make synth-units`` and was run by naming it in
+``SYNTH_UNITS``.
+
+============================= ===============
+Quantity                      Value
+============================= ===============
+Cells                         8,631
+Area                          1,691 µm²
+Worst setup slack             +67 ps
+Setup slack, layout estimate  +121 ps
+Worst hold slack (fast)       +31 ps
+============================= ===============
 
 Unit test
 ~~~~~~~~~

@@ -29,6 +29,7 @@ offsets that a host PTP stack writes into a mailbox.
 | 100GBASE-R receive PCS without FEC: block lock, marker lock from a 20-entry table, deskew up to the build's depth, x^58 descrambling, 64b/66b decoding | built |
 | Stamp in the lane's clock domain, mapped to core time by a per-lane tracker, corrected for deskew against the earliest marker of each round | built |
 | Time of day with rate word, rate clamp, atomic steps with epochs, coherent snapshot, 1PPS output with delay-line code that keeps every tick across a step | built |
+| Rate history: a nominal time for the trackers, the applied rate aligned with the time base and the last four changes of the rate with their ρ, for stamps and captures across rate changes | unit built; the stamp calculator and the reference capture do not read it yet |
 | Frame output with whole-frame drops, truncation, parity poisoning and stamp pairing by start number, outputs from flops | built |
 | CRC-32 frame check of every stored frame at one beat per cycle: a failing frame leaves whole with `err`, `fcs` and an invalid stamp, and is counted | built |
 | Reference capture: PPS sampled on both clock edges with the TDC code choosing the sample, code-density calibration, validation anchored in the time base, host mailbox with sequence checks | built |
