@@ -74,15 +74,15 @@ module mtsu_rate_hist
   // cycles after segment 0 and holds its bits of the whole sum i cycles late,
   // and the upper segments are realigned below.
   localparam int NOM_LAG = 22;
-  localparam int RUN_W = NOM_LAG + NSEGS;
+  localparam int START_W = NOM_LAG + NSEGS;
   localparam logic [NOM_W-1:0] NOM_STEP = NOM_W'(RATE_NOMINAL);
 
-  logic [ RUN_W-1:0]             run_q;
-  logic [ NSEGS-1:0][NSEG_W-1:0] acc_q;
-  logic [ NSEGS-2:0]             acc_cy_q;
-  logic [       2:1][NSEG_W-1:0] acc1_q;
-  logic [NSEG_W-1:0]             acc2_q;
-  logic [  TB_W-1:0]             nom_q;
+  logic [START_W-1:0]             run_q;
+  logic [  NSEGS-1:0][NSEG_W-1:0] acc_q;
+  logic [  NSEGS-2:0]             acc_cy_q;
+  logic [        2:1][NSEG_W-1:0] acc1_q;
+  logic [ NSEG_W-1:0]             acc2_q;
+  logic [   TB_W-1:0]             nom_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,7 +93,7 @@ module mtsu_rate_hist
       acc2_q   <= '0;
       nom_q    <= '0;
     end else begin
-      run_q <= {run_q[RUN_W-2:0], 1'b1};
+      run_q <= {run_q[START_W-2:0], 1'b1};
 
       // segmented adds
       if (run_q[NOM_LAG]) begin
@@ -105,7 +105,7 @@ module mtsu_rate_hist
                                      + (NSEG_W + 1)'(acc_cy_q[i-1]);
         end
       end
-      if (run_q[RUN_W-1]) begin
+      if (run_q[START_W-1]) begin
         acc_q[NSEGS-1] <= acc_q[NSEGS-1] + NOM_STEP[(NSEGS-1)*NSEG_W+:NSEG_W]
                           + NSEG_W'(acc_cy_q[NSEGS-2]);
       end
