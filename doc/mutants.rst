@@ -182,6 +182,32 @@ rows of the other units were not run again for this draw, except the four
 ``frame_out`` rows m11, m14, m19 and m23, which the frame check changes
 reach and which were all killed.
 
+2.3 Rate history rows
+---------------------
+
+When the stamp conversion moved onto the rate history, four rows were added
+by hand rather than drawn, each aimed at a rule of the new logic. m43
+(control) makes the stamp conversion select the newest held change instead
+of the oldest one after the start, and m44 (datapath) drops one operand of
+the span-times-rate reduction tree. Their test is ``stamp``. m45 (control)
+moves the oldest entry of ``mtsu_rate_hist`` to the horizon with the valid
+bit of the edge before, so an entry that leaves the window on the edge of a
+new change would stay valid as the horizon, and m46 (datapath) gives a new
+entry the ρ of the rate after its change instead of the rate before it.
+Their test is ``rate_hist``. The following table gives the counts of their
+first runs, with ``run.py --only``.
+
+============= ======= ======== ======== ====== ========
+Unit test     Control Datapath Mutants  Killed Survived
+============= ======= ======== ======== ====== ========
+stamp         1       1        2        2      0
+rate_hist     1       1        2        2      0
+============= ======= ======== ======== ====== ========
+
+The first failure of m45 was the horizon order assertion of the unit, and
+of m46 an error from a testbench check of ρ against exact integer
+arithmetic. The table now holds 44 rows.
+
 3. Survivors
 ============
 
