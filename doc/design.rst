@@ -206,7 +206,7 @@ Port                Direction Meaning
 ``cal_abort``       in        One-cycle pulse, REF_CTRL.CAL_ABORT written with one
 ``mbx``             in        ``mbx_req_t``, commit pulse with offset and number
 ``tod``             in        Time-of-day bus
-``rate``            in        Applied rate word
+``rate_tb``         in        R(n) with the timing of ``tod`` (section 3.11)
 ``pps_smp_valid``   out       PPS sample waiting
 ``pps_smp``         out       PPS sample
 ``pps_smp_ready``   in        Servo takes the PPS sample
@@ -903,8 +903,8 @@ The following table lists the ports.
 Port          Direction Meaning
 ============= ========= ======================================================
 ``trk_cfg``   in        Loop gains, residual threshold and settling count
-``tb``        in        Time base from the time-of-day bus
-``rate``      in        Applied rate word (ns per core cycle, 40 fraction bits)
+``tb``        in        Time scale to fit to, the nominal time N in the ports
+``rate``      in        Its rate (ns per core cycle, 40 fraction bits), ``RATE_NOMINAL`` in the ports
 ``lane_gray`` in        Gray lane cycle count from the lane domain
 ``trk``       out       Estimate (``t_last``, ``c_last``, ``ui``) and status
 ``reacq``     out       One-cycle pulse when acquisition restarts
@@ -1100,7 +1100,6 @@ The following table lists the ports.
 Port              Direction Meaning
 ================= ========= =====================================================
 ``port_cfg``      in        ``latency`` and ``asym``, signed tb units
-``tod``           in        Time-of-day bus, not read (``hist`` carries its copy)
 ``hist``          in        History set (``rate_hist_t``)
 ``trk[3:0]``      in        Tracker estimate and status of each physical lane
 ``trk_reacq``     in        Acquisition restart pulse of each tracker

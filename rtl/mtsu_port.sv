@@ -22,7 +22,6 @@ module mtsu_port
   input  trk_cfg_t                    trk_cfg,
   input  port_cfg_t                   port_cfg,
 
-  input  tod_t                        tod,
   input  logic [TB_W-1:0]             nom,
   input  rate_hist_t                  hist,
   output logic                        zstep_req,
@@ -195,7 +194,6 @@ module mtsu_port
     .clk           (clk),
     .rst_n         (rst_n),
     .port_cfg      (port_cfg),
-    .tod           (tod),
     .hist          (hist),
     .trk           (trk),
     .trk_reacq     (trk_reacq),

@@ -9,7 +9,6 @@ module mtsu_stamp
   input logic rst_n,
 
   input port_cfg_t             port_cfg,
-  input tod_t                  tod,
   input rate_hist_t            hist,
   input trk_t      [LANES-1:0] trk,
   input logic      [LANES-1:0] trk_reacq,
@@ -408,10 +407,6 @@ module mtsu_stamp
   // configuration fields used elsewhere in the port
   logic unused_cfg;
   assign unused_cfg = ^{port_cfg.enable, port_cfg.max_len, mrk_count};
-
-  // the history set carries its own copy of the time of day
-  logic unused_tod;
-  assign unused_tod = ^tod;
 
   // ==========================================================================
   // Assertions

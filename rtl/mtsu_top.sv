@@ -169,7 +169,6 @@ module mtsu_top
         .marker_cfg(marker_cfg),
         .trk_cfg   (trk_cfg),
         .port_cfg  (port_cfg[p]),
-        .tod       (tod),
         .nom       (nom),
         .hist      (hist),
         .zstep_req (zstep_req[p]),

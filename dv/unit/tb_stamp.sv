@@ -73,7 +73,6 @@ module tb;
     .clk          (clk),
     .rst_n        (rst_n),
     .port_cfg     (port_cfg),
-    .tod          (tod),
     .hist         (hist),
     .trk          (trk),
     .trk_reacq    (trk_reacq),
