@@ -2737,10 +2737,12 @@ truncated ρ or one unit above it. An exact floor would need a 73-bit
 constant. One unit of ρ moves a mapped instant by 2^−28 of its distance
 from the change, which is below 0.04 ps over the whole window.
 
-The multiply takes six stages: eight partial products of 11 by 16 bits, a
-carry-save tree to two vectors, and four segment adds of 19 bits. It starts
-from the first register of the rate delay, because the rate arrives late in
-the cycle, and its result passes 21 further registers, so that ρ(R(n − 1))
+The multiply takes seven stages: sixteen products of 11 by 8 bits, joined
+in pairs into eight partial products of 11 by 16 bits, a carry-save tree to
+two vectors, and four segment adds of 19 bits. Whole 11 by 16 bit products
+missed the slow corner by 48 ps in the default build (``make synth``). It
+starts from the first register of the rate delay, because the rate arrives
+late in the cycle, and its result passes 20 further registers, so that ρ(R(n − 1))
 is ready in the cycle in which ``tod`` shows edge n. Results that come from
 the reset values of the pipeline are replaced by 2^28, the ρ of the nominal
 rate, which is what the rate delay holds after the reset.

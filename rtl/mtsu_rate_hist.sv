@@ -40,10 +40,12 @@ module mtsu_rate_hist
   localparam int MSEG_W = 16;
   localparam int MSEGS = RECIP_W / MSEG_W;
   localparam int PP_W = RSEG_W + MSEG_W;
+  localparam int HSEG_W = MSEG_W / 2;
+  localparam int HALF_W = RSEG_W + HSEG_W;
   localparam int PP_N = RSEGS * MSEGS;
   localparam int PROD_W = RATE_W + RECIP_W;
   localparam int PSEG_W = 19;
-  localparam int RECIP_LAT = 6;
+  localparam int RECIP_LAT = 7;
 
   // The multiply starts from the first register of the rate delay, so ρ of
   // R(n - 1) is ready in the cycle in which tod shows edge n.
@@ -145,6 +147,7 @@ module mtsu_rate_hist
   // ==========================================================================
 
   logic  [RECIP_LAT:1]            rho_vld_q;
+  logic  [   PP_N-1:0][1:0][HALF_W-1:0] half_q;
   logic  [   PP_N-1:0][ PP_W-1:0] pp_q;
   prod_t                          sum_q;
   prod_t                          carry_q;
@@ -194,6 +197,7 @@ module mtsu_rate_hist
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rho_vld_q <= '0;
+      half_q    <= '0;
       pp_q      <= '0;
       sum_q     <= '0;
       carry_q   <= '0;
@@ -212,11 +216,18 @@ module mtsu_rate_hist
     end else begin
       rho_vld_q <= {rho_vld_q[RECIP_LAT-1:1], 1'b1};
 
-      // partial products
+      // Partial products in halves of the constant, joined a cycle later,
+      // because a whole 11 by 16 bit product missed the slow corner.
       for (int r = 0; r < RSEGS; r++) begin
         for (int m = 0; m < MSEGS; m++) begin
-          pp_q[r*MSEGS+m] <= PP_W'(rate_d_q[1][r*RSEG_W+:RSEG_W]) * PP_W'(RECIP[m*MSEG_W+:MSEG_W]);
+          for (int h = 0; h < 2; h++) begin
+            half_q[r*MSEGS+m][h] <= HALF_W'(rate_d_q[1][r*RSEG_W+:RSEG_W])
+                                    * HALF_W'(RECIP[m*MSEG_W+h*HSEG_W+:HSEG_W]);
+          end
         end
+      end
+      for (int i = 0; i < PP_N; i++) begin
+        pp_q[i] <= PP_W'(half_q[i][0]) + (PP_W'(half_q[i][1]) << HSEG_W);
       end
 
       // carry-save tree

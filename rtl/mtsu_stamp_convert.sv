@@ -32,7 +32,7 @@ module mtsu_stamp_convert
   localparam int NSF_W = NS_W + FRAC_W;
   localparam int R_W = NSF_W + 2;
   localparam int SPAN_W = AGE_WIN_W + 16;
-  localparam int AGE_W = 35;
+  localparam int AGE_W = R_W;
   localparam int SCALE_LAT = 6;
   localparam int SELECT_AT = 4;
   localparam int AGE_AT = SELECT_AT + SCALE_LAT;
@@ -345,13 +345,10 @@ module mtsu_stamp_convert
   // Stages 9 to 12: wrap candidates
   // ==========================================================================
 
-  logic [  R_W-1:0] age_ext;
   logic [  R_W-1:0] nsfrac_plus;
   logic [  R_W-1:0] nsfrac_minus;
   logic [SEC_W-1:0] sec_up;
   logic [SEC_W-1:0] sec_down;
-
-  assign age_ext = R_W'($signed(age));
 
   mtsu_stamp_add #(
     .WIDTH(R_W)
@@ -406,7 +403,7 @@ module mtsu_stamp_convert
   ) u_same (
     .clk(clk),
     .a  (R_W'(nsfrac_q[AGE_AT-1])),
-    .b  (~age_ext),
+    .b  (~age),
     .cin(1'b1),
     .sum(diff_same)
   );
@@ -416,7 +413,7 @@ module mtsu_stamp_convert
   ) u_borrow (
     .clk(clk),
     .a  (nsfrac_plus),
-    .b  (~age_ext),
+    .b  (~age),
     .cin(1'b1),
     .sum(diff_plus)
   );
@@ -426,7 +423,7 @@ module mtsu_stamp_convert
   ) u_carry (
     .clk(clk),
     .a  (nsfrac_minus),
-    .b  (~age_ext),
+    .b  (~age),
     .cin(1'b1),
     .sum(diff_minus)
   );
