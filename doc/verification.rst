@@ -474,6 +474,19 @@ fcs_random              Every port at once, on fixed seeds, with its own MAX_LEN
                         its new skew. The test draws its choices from the model, so
                         both simulators see the same stimulus apart from the cycles of
                         random TREADY
+slip_after_marker       One port with skew up to 32 blocks, frames of 64 to 72 bytes     At least 200 whole frames and
+                        with gaps of 0 to 1 block, TREADY high and no other fault. The   100 valid stamps in each window,
+                        earliest PCS lane slips by 32 blocks once its marker lies 32     every valid stamp within 800 ps,
+                        blocks and 100 ns behind, so the window up to                    invalid from the fault to the
+                        the next marker position lasts nearly a marker interval. After   round of the lane's marker at its
+                        realignment the same lane slips back by 32 blocks 100 ns after   new skew, then valid again
+                        its marker, which makes it the earliest lane again. Its own
+                        marker then arrives early and faults the port before the old
+                        marker position. For each slip, every valid stamp must meet the
+                        valid-stamp bound up to the fault. The first stamp after the
+                        fault must be invalid, as must every stamp up to the round of
+                        the lane's marker at its new skew, and valid stamps must resume
+                        after it
 lane_assign             Random lane assignments with physical lane delays of 0 to        Accuracy over 3,000 stamps
                         16 ns, two seeds, lane clock noise as in stamp_accuracy
 lane_reset_earliest     Lane reset of the physical lane holding the earliest PCS lane    No valid stamp beyond 800 ps

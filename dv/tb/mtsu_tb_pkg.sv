@@ -294,6 +294,7 @@ package mtsu_tb_pkg;
     real kept_wire_ns[$];
     real kept_error_ns[$];
     int  kept_status[$];
+    bit  kept_whole[$];
     int  kept_lane[$];
     int  kept_epoch[$];
     real kept_out_ns[$];
@@ -719,6 +720,8 @@ package mtsu_tb_pkg;
         kept_wire_ns.push_back(mtsu_model_frame_wire(port, index));
         kept_error_ns.push_back(error_ns);
         kept_status.push_back(int'(first.status));
+        kept_whole.push_back(!err && !fcs && !by_length &&
+                             len == mtsu_model_frame_len(port, index));
         kept_lane.push_back(mtsu_model_frame_lane(port, index));
         kept_epoch.push_back(int'(first.epoch));
         kept_out_ns.push_back($realtime);

@@ -948,20 +948,222 @@
   endtask
 
   // ==========================================================================
+  // Slip soon after the lane's marker
+  // ==========================================================================
+
+  // one slip, its window, the lane's marker at its new skew and the wire
+  // time of that marker's round
+  typedef struct {
+    int  lane;
+    int  blocks;
+    real from_ns;
+    real fault_ns;
+    real relock_ns;
+    real realign_ns;
+  } slip_window_t;
+
+  // Slips one PCS lane by whole blocks soon after its marker has crossed the
+  // PMA. A slip toward more skew waits until the marker lies more than the
+  // slip behind, because the lane sends the slipped blocks again and a marker
+  // among them faults the port at once. A slip toward less skew brings the
+  // lane's own marker early, and the port faults there rather than at the
+  // old marker position.
+  task automatic slip_after_marker(input int port, input int lane, input int blocks,
+                                   output slip_window_t slip);
+    int  phys = mtsu_model_lane_phys(port, lane);
+    real marker;
+    real old_position;
+    real recovery;
+    real per_interval;
+    int  faults;
+    int  markers;
+
+    marker = mtsu_model_next_marker_time(port, lane, mtsu_model_lane_time(port, phys));
+    while (mtsu_model_lane_time(port, phys) <
+           marker + 100.0 + 12.8 * real'((blocks > 0) ? blocks : 0)) begin
+      #10.0;
+    end
+    slip.lane = lane;
+    slip.blocks = blocks;
+    slip.from_ns = mtsu_model_lane_time(port, phys);
+    old_position = mtsu_model_next_marker_time(port, lane, slip.from_ns);
+    mtsu_model_block_slip(port, lane, blocks);
+    loose_around(port, slip.from_ns, slip.from_ns + 1e9);
+    slip.relock_ns = mtsu_model_next_marker_time(port, lane, slip.from_ns);
+    slip.fault_ns = (slip.relock_ns < old_position) ? slip.relock_ns : old_position;
+
+    // The round of the lane's marker at its new skew may start before that
+    // marker, when another lane is now the earliest.
+    per_interval = mtsu_model_round_time(port, 2 * interval) -
+                   mtsu_model_round_time(port, interval);
+    markers = int'((slip.relock_ns - mtsu_model_round_time(port, 0)) / per_interval);
+    slip.realign_ns = mtsu_model_round_time(port, longint'(markers) * interval);
+    $display("%0t PCS lane %0d of port %0d slipped by %0d blocks at %.1f ns, %.1f ns after its marker, fault at %.1f ns, its marker at the new skew %.1f ns in the round at %.1f ns, earliest lane now %0d",
+             $realtime, lane, port, blocks, slip.from_ns, slip.from_ns - marker, slip.fault_ns,
+             slip.relock_ns, slip.realign_ns, mtsu_model_earliest_lane(port));
+
+    // fault, realignment and valid stamps again
+    #(slip.fault_ns + 2000.0 - $realtime);
+    read_port(port, P_FAULT_CNT, faults);
+    if (faults == 0) begin
+      tb_error($sformatf("port %0d: no port fault after the slip of PCS lane %0d", port, lane));
+    end
+    wait_aligned(port, 4.0 * interval_ns());
+    wait_valid_after(port, $realtime, 4.0 * interval_ns(), recovery);
+    if (recovery >= 0.0) begin
+      mtsu_model_loose_close(port, scoreboards[port].first_valid_after_ns);
+    end
+    $display("%0t port %0d realigned, valid stamps from %.1f ns", $realtime, port,
+             scoreboards[port].first_valid_after_ns);
+  endtask
+
+  // Frames that the slip leaves whole keep valid stamps equal to the model's
+  // up to the fault. From the fault to the round of the lane's marker at
+  // its new skew every stamp is invalid, and valid stamps must come back
+  // after it.
+  task automatic slip_window_checks(input int port, input slip_window_t slip);
+    mtsu_scoreboard sb = scoreboards[port];
+    int  whole = 0;
+    int  whole_valid = 0;
+    int  off = 0;
+    real worst = 0.0;
+    int  first_after = -1;
+    int  early = 0;
+    real first_valid = -1.0;
+
+    foreach (sb.kept_wire_ns[i]) begin
+      real t = sb.kept_wire_ns[i];
+      real error = (sb.kept_error_ns[i] < 0) ? -sb.kept_error_ns[i] : sb.kept_error_ns[i];
+      int  status = sb.kept_status[i];
+
+      // window
+      if (t >= slip.from_ns && t < slip.fault_ns) begin
+        if (sb.kept_whole[i]) begin
+          whole++;
+        end
+        if (sb.kept_whole[i] && status == STAT_VALID) begin
+          whole_valid++;
+        end
+        if (status == STAT_VALID) begin
+          worst = (error > worst) ? error : worst;
+          if (error > sb.bound_valid_ns) begin
+            off++;
+          end
+        end
+      end
+
+      // from the fault on
+      if (t > slip.fault_ns && first_valid < 0.0) begin
+        if (first_after < 0) begin
+          first_after = status;
+        end
+        if (t < slip.realign_ns && status != STAT_INVALID) begin
+          early++;
+        end
+        if (status == STAT_VALID) begin
+          first_valid = t;
+        end
+      end
+    end
+    $display("port %0d lane %0d: %0d whole frames in the %.2f us window, %0d of them valid, worst valid %.3f ns, first valid stamp after the fault at %.1f ns",
+             port, slip.lane, whole, (slip.fault_ns - slip.from_ns) / 1000.0, whole_valid, worst,
+             first_valid);
+
+    // window
+    if (off != 0) begin
+      tb_error($sformatf("port %0d: %0d valid stamps in the slip window beyond %.3f ns", port,
+                         off, sb.bound_valid_ns));
+    end
+    if (whole < 200) begin
+      tb_error($sformatf("port %0d: %0d whole frames in the slip window, fewer than 200", port,
+                         whole));
+    end
+    if (whole_valid < 100) begin
+      tb_error($sformatf("port %0d: %0d valid stamps on whole frames in the slip window, fewer than 100",
+                         port, whole_valid));
+    end
+
+    // after it
+    if (first_after < 0) begin
+      tb_error($sformatf("port %0d: no frame delivered after the fault", port));
+    end else if (first_after != STAT_INVALID) begin
+      tb_error($sformatf("port %0d: first stamp after the fault has status %0d, not invalid", port,
+                         first_after));
+    end
+    if (early != 0) begin
+      tb_error($sformatf("port %0d: %0d stamps not invalid between the fault and the round of the lane's marker at its new skew",
+                         port, early));
+    end
+    if (first_valid < 0.0) begin
+      tb_error($sformatf("port %0d: no valid stamp after the fault", port));
+    end
+  endtask
+
+  // The earliest PCS lane slips by BLOCKS whole blocks soon after its marker,
+  // under steady traffic and with no other fault. With BACK set, the same
+  // lane later slips back by as many blocks, which makes it the earliest
+  // lane again.
+  task automatic test_slip_after_marker();
+    int           blocks = 5;
+    int           back = 0;
+    int           lane;
+    slip_window_t first;
+    slip_window_t second;
+
+    void'($value$plusargs("BLOCKS=%d", blocks));
+    void'($value$plusargs("BACK=%d", back));
+    skew_blocks = DESKEW / 2;
+    scoreboards[0].pair_by_length = 1'b0;
+    set_ready(READY_ALWAYS);
+    bring_up();
+    // Every round carries the slipped lane's block, so only short frames
+    // can miss it and stay whole.
+    traffic(0, 1, 64, 72, 0, 1);
+    settle();
+    #5000.0;
+
+    // forward slip of the earliest lane
+    lane = mtsu_model_earliest_lane(0);
+    scoreboards[0].keep_stamps = 1'b1;
+    slip_after_marker(0, lane, blocks, first);
+    if (back != 0 && mtsu_model_earliest_lane(0) == lane) begin
+      tb_error($sformatf("PCS lane %0d still the earliest after a slip of %0d blocks", lane,
+                         blocks));
+    end
+
+    // slip back
+    if (back != 0) begin
+      #(interval_ns());
+      slip_after_marker(0, lane, -blocks, second);
+      if (mtsu_model_earliest_lane(0) != lane) begin
+        tb_error($sformatf("PCS lane %0d not the earliest after slipping back", lane));
+      end
+    end
+    #(interval_ns());
+    drain(50000.0);
+
+    slip_window_checks(0, first);
+    if (back != 0) begin
+      slip_window_checks(0, second);
+    end
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
   task automatic run_fcs_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "fcs_behind_good":  test_fcs_behind_good();
-      "fcs_desc_full":    test_fcs_desc_full();
-      "fcs_positions":    test_fcs_positions();
-      "fcs_trunc":        test_fcs_trunc();
-      "fcs_fault":        test_fcs_fault();
-      "fcs_parity_frame": test_fcs_parity_frame();
-      "reset_fcs":        test_reset_fcs();
-      "fcs_random":       test_fcs_random();
-      default:            found = 1'b0;
+      "fcs_behind_good":   test_fcs_behind_good();
+      "fcs_desc_full":     test_fcs_desc_full();
+      "fcs_positions":     test_fcs_positions();
+      "fcs_trunc":         test_fcs_trunc();
+      "fcs_fault":         test_fcs_fault();
+      "fcs_parity_frame":  test_fcs_parity_frame();
+      "reset_fcs":         test_reset_fcs();
+      "fcs_random":        test_fcs_random();
+      "slip_after_marker": test_slip_after_marker();
+      default:             found = 1'b0;
     endcase
   endtask
