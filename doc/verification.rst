@@ -469,9 +469,10 @@ fcs_random              Every port at once, on fixed seeds, with its own MAX_LEN
                         Between the slip and the lane's next marker position, valid      before the marker position, at
                         stamps must meet the valid-stamp bound, and a slip of the        least one for the earliest lane,
                         earliest lane at least 2 us before that position must give at    and invalid ones from it to the
-                        least one. After the position, the first delivered stamp must    lane's marker at its new skew
-                        be invalid, and so must every stamp up to the lane's marker at
-                        its new skew. The test draws its choices from the model, so
+                        least one. After the position, the first delivered stamp must    round of the lane's marker at its
+                        be invalid, and so must every stamp up to the round of the       new skew
+                        lane's marker at its new skew. The test draws its choices from
+                        the model, so
                         both simulators see the same stimulus apart from the cycles of
                         random TREADY
 slip_after_marker       One port with skew up to 32 blocks, frames of 64 to 72 bytes     At least 200 whole frames and

@@ -720,6 +720,18 @@
     end
   endtask
 
+  // The round of a lane's marker at instant t may start before that marker,
+  // when another lane is the earliest.
+  function automatic real marker_round_ns(input int port, input real t);
+    real per_interval;
+    int  markers;
+
+    per_interval = mtsu_model_round_time(port, 2 * interval) -
+                   mtsu_model_round_time(port, interval);
+    markers = int'((t - mtsu_model_round_time(port, 0)) / per_interval);
+    return mtsu_model_round_time(port, longint'(markers) * interval);
+  endfunction
+
   // A whole-block slip of one PCS lane within the deskew depth faults the
   // port at the lane's next marker position. Frames from the slip to the
   // first valid stamp after realignment may be lost, cut or invalid.
@@ -737,8 +749,8 @@
     loose_around(port, t_slip, t_slip + 1e9);
     slip_from_ns = t_slip;
     slip_marker_ns = t_marker;
-    slip_relock_ns = mtsu_model_next_marker_time(port, lane, t_slip);
-    $display("%0t PCS lane %0d of port %0d (%0s) slipped by 5 blocks at %.1f ns, next marker position %.1f ns, its marker at the new skew %.1f ns",
+    slip_relock_ns = marker_round_ns(port, mtsu_model_next_marker_time(port, lane, t_slip));
+    $display("%0t PCS lane %0d of port %0d (%0s) slipped by 5 blocks at %.1f ns, next marker position %.1f ns, the round of its marker at the new skew %.1f ns",
              $realtime, lane, port, slip_earliest ? "the earliest" : "not the earliest", t_slip,
              t_marker, slip_relock_ns);
 
@@ -886,7 +898,7 @@
                          port, first_after));
     end
     if (early != 0) begin
-      tb_error($sformatf("port %0d: %0d stamps not invalid between the marker position and the lane's marker at its new skew",
+      tb_error($sformatf("port %0d: %0d stamps not invalid between the marker position and the round of the lane's marker at its new skew",
                          port, early));
     end
     if (first_valid < 0.0) begin
@@ -974,9 +986,7 @@
     real marker;
     real old_position;
     real recovery;
-    real per_interval;
     int  faults;
-    int  markers;
 
     marker = mtsu_model_next_marker_time(port, lane, mtsu_model_lane_time(port, phys));
     while (mtsu_model_lane_time(port, phys) <
@@ -992,12 +1002,7 @@
     slip.relock_ns = mtsu_model_next_marker_time(port, lane, slip.from_ns);
     slip.fault_ns = (slip.relock_ns < old_position) ? slip.relock_ns : old_position;
 
-    // The round of the lane's marker at its new skew may start before that
-    // marker, when another lane is now the earliest.
-    per_interval = mtsu_model_round_time(port, 2 * interval) -
-                   mtsu_model_round_time(port, interval);
-    markers = int'((slip.relock_ns - mtsu_model_round_time(port, 0)) / per_interval);
-    slip.realign_ns = mtsu_model_round_time(port, longint'(markers) * interval);
+    slip.realign_ns = marker_round_ns(port, slip.relock_ns);
     $display("%0t PCS lane %0d of port %0d slipped by %0d blocks at %.1f ns, %.1f ns after its marker, fault at %.1f ns, its marker at the new skew %.1f ns in the round at %.1f ns, earliest lane now %0d",
              $realtime, lane, port, blocks, slip.from_ns, slip.from_ns - marker, slip.fault_ns,
              slip.relock_ns, slip.realign_ns, mtsu_model_earliest_lane(port));
