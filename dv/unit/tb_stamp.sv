@@ -147,6 +147,9 @@ module tb;
   logic                        pend_model;
   logic                        active_prev = 1'b0;
   longint                      zstep_expect        [           $];
+  logic                        epoch_fixed         [int];
+  logic                        boundary_epoch      [int];
+  longint                      pend_cycle = -1;
 
   function automatic real time_of(input logic [87:0] e);
     return real'(longint'(e - (88'(origin_tb) << 24))) / (2.0 ** 40);
@@ -433,6 +436,9 @@ module tb;
   int     n_invalid = 0;
   int     n_borrow = 0;
   int     n_carry = 0;
+  int     n_edge_borrow = 0;
+  int     n_edge_carry = 0;
+  int     n_boundary = 0;
   int     n_epochs = 0;
   int     n_zstep = 0;
   int     n_ofs_chk = 0;
@@ -553,6 +559,7 @@ module tb;
       return;
     end
 
+    if (stamp.status != STAT_INVALID && boundary_epoch.exists(ep)) n_boundary++;
     if (stamp.status != STAT_INVALID && e.future) n_future++;
     if (e.check_fail && stamp.status == STAT_INVALID) n_check_invalid++;
     if (e.wild) n_wild++;
@@ -607,14 +614,8 @@ module tb;
     old = epoch;
     epoch = (epoch + 1) % 65536;
     tod_off[epoch] = tod_off[old] + delta;
-    if (pend_model) begin
-      lat_e[epoch]  = longint'(req_lat_model);
-      asym_e[epoch] = longint'(req_asym_model);
-      pend_model    = 1'b0;
-    end else begin
-      lat_e[epoch]  = lat_e[old];
-      asym_e[epoch] = asym_e[old];
-    end
+    lat_e[epoch]   = lat_e[old];
+    asym_e[epoch]  = asym_e[old];
     n_epochs++;
   endtask
 
@@ -849,8 +850,30 @@ module tb;
     zstep_expect.delete();
     // the applied latency restarts at zero, so a fresh epoch keeps the map exact
     new_epoch('0);
-    lat_e[epoch]  = 0;
-    asym_e[epoch] = 0;
+    lat_e[epoch]       = 0;
+    asym_e[epoch]      = 0;
+    epoch_fixed[epoch] = 1'b1;
+  endtask
+
+  // Pending values go to an epoch when it first appears on the history set,
+  // in or after the cycle in which they were first present.
+  task automatic take_pending();
+    longint h;
+    int     ep;
+    h = cyc - HIST_LAG;
+    if (h < 1) return;
+    ep = epoch_hist[h];
+    if (ep == epoch_hist[h-1] || epoch_fixed.exists(ep)) return;
+    epoch_fixed[ep] = 1'b1;
+    if (pend_model && pend_cycle == cyc) boundary_epoch[ep] = 1'b1;
+    if (pend_model) begin
+      lat_e[ep]  = longint'(req_lat_model);
+      asym_e[ep] = longint'(req_asym_model);
+      pend_model = 1'b0;
+    end else begin
+      lat_e[ep]  = lat_e[epoch_hist[h-1]];
+      asym_e[ep] = asym_e[epoch_hist[h-1]];
+    end
   endtask
 
   logic in_reset = 1'b1;
@@ -901,6 +924,7 @@ module tb;
         req_lat_model  = cfg_latency;
         req_asym_model = cfg_asym;
         pend_model     = 1'b1;
+        pend_cycle     = cyc;
         zstep_expect.push_back(cyc + 1);
       end
       active_prev = 1'b1;
@@ -929,6 +953,7 @@ module tb;
       build_hist(cyc, now);
       hist <= hist_rec[(cyc > HIST_LAG) ? cyc - HIST_LAG : 1];
     end
+    if (!in_reset) take_pending();
 
     port_cfg.latency <= cfg_latency;
     port_cfg.asym    <= cfg_asym;
@@ -1200,6 +1225,53 @@ module tb;
     cfg_latency = OFS_W'(to_units(10.0));
     wait_cycles(300);
 
+    // latency and asymmetry both at the top of their range, just after a
+    // second, then both at the bottom, just before one
+    n_edge_borrow = n_borrow;
+    cfg_latency = 32'sh7FFF_FFFF;
+    cfg_asym = 32'sh7FFF_FFFF;
+    wait_cycles(100);
+    begin
+      big_t total;
+      big_t nsfrac;
+      total  = big_t'(e40[87:24]) + tod_off[epoch];
+      nsfrac = total % NS_WRAP;
+      step_tod(NS_WRAP + big_t'(to_units(20000.0)) - nsfrac);
+    end
+    wait_cycles(600);
+    if (n_borrow == n_edge_borrow) fail("no stamp borrowed with the largest latency");
+    n_edge_carry = n_carry;
+    cfg_latency = 32'sh8000_0000;
+    cfg_asym = 32'sh8000_0000;
+    wait_cycles(100);
+    begin
+      big_t total;
+      big_t nsfrac;
+      total  = big_t'(e40[87:24]) + tod_off[epoch];
+      nsfrac = total % NS_WRAP;
+      step_tod(NS_WRAP - big_t'(to_units(30000.0)) - nsfrac);
+    end
+    wait_cycles(600);
+    if (n_carry == n_edge_carry) fail("no stamp carried with the most negative latency");
+    cfg_latency = OFS_W'(to_units(10.0));
+    cfg_asym = '0;
+    wait_cycles(300);
+
+    // latency writes a few cycles after a step, so that the epoch of the
+    // step reaches the history set just before, with or just after them
+    start_prob = 0.3;
+    for (int lag = 0; lag < 6; lag++) begin
+      repeat (2) begin
+        step_amount = big_t'(to_units(3.0));
+        req_step    = 1'b1;
+        wait_cycles(lag);
+        cfg_latency = cfg_latency + OFS_W'(to_units(1.5));
+        wait_cycles(40);
+      end
+    end
+    start_prob = 0.12;
+    wait_cycles(200);
+
     // retrain with another lane assignment
     aligned_set = 1'b0;
     wait_cycles(50);
@@ -1251,6 +1323,7 @@ module tb;
     if (n_horizon < 3) fail("too few starts behind the horizon");
     if (n_outside < 3) fail("too few starts outside the window");
     if (n_ahead < 3) fail("too few starts after the converting edge");
+    if (n_boundary < 1) fail("no stamp in an epoch that met new latency values");
 
     $display("stamps %0d: valid %0d, degraded %0d, invalid %0d", n_stamps, n_valid, n_degraded,
              n_invalid);
@@ -1262,6 +1335,8 @@ module tb;
              chg_edge.size(), n_across, n_near_before, n_near_after, n_wild);
     $display("invalid behind the horizon %0d, outside the window %0d, ahead %0d", n_horizon,
              n_outside, n_ahead);
+    $display("epochs that met new latency values %0d, their stamps %0d", boundary_epoch.size(),
+             n_boundary);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
