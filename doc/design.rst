@@ -1314,7 +1314,9 @@ final add of ``mtsu_stamp_scale`` follows at +85 ps.
 ``dv/unit/tb_stamp.sv`` drives four lane clocks at +87 ppm with known phases,
 an exact tracker model on the N scale, 20 PCS lanes with random skew up to 64
 blocks and a time-of-day model with steps. Its own model of the history set,
-written from section 3.11, drives ``hist`` two cycles behind ``tod``. The
+written from section 3.11, drives ``hist`` two cycles behind ``tod``, and
+pending latency and asymmetry values go to an epoch when it first appears on
+``hist`` (section 4.6.5). The
 applied rate changes by random amounts up to the largest rate limit, once
 early on and then at random edges and in bursts of five to eight changes.
 The testbench computes every expected stamp in real arithmetic from the
@@ -1324,7 +1326,10 @@ units (2 ps).
 It covers a start in the first cycle after each reset, a core reset in
 mid-traffic, latency and asymmetry changes under heavy traffic, time steps
 between start and conversion, a seconds rollover with borrow and, with a
-negative latency, with carry, a degraded and an unacquired tracker, every
+negative latency, with carry, latency and asymmetry both at the top of their
+range with borrow and both at the bottom with carry, latency writes zero to
+five cycles after a step, so that the epoch of the step reaches ``hist``
+before, in and after the cycle of the write, a degraded and an unacquired tracker, every
 clear event, a marker parity error, a failed coarse check, a failed depth
 check, a start fault, a negative count, two marker rounds in a row and a
 second lane assignment. Starts are also moved, through the tracker estimate,
