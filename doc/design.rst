@@ -1092,7 +1092,9 @@ the result to time of day. One instance serves each port. It is split into
 ``mtsu_stamp_map`` (mapping multiply), ``mtsu_stamp_offsets`` (marker rounds
 and the offset set), ``mtsu_stamp_convert`` (window, horizon, selection of
 the change, latency, asymmetry and time of day), ``mtsu_stamp_scale`` (span
-times rate) and ``mtsu_stamp_add`` (two-stage adder in 24-bit segments).
+times rate) and ``mtsu_stamp_add`` (two-stage adder in segments of 24 bits,
+or 16 bits for the final adds of the two multiplies, whose 24-bit segments
+missed the slow corner by up to 29 ps in the default build).
 
 The following table lists the ports.
 

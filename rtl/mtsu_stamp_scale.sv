@@ -169,8 +169,11 @@ module mtsu_stamp_scale
 
   full_t total;
 
+  // 16-bit segments, because the 24-bit ones missed the slow corner by up
+  // to 29 ps in the default build
   mtsu_stamp_add #(
-    .WIDTH(FULL_W)
+    .WIDTH(FULL_W),
+    .SEG_W(16)
   ) u_add (
     .clk(clk),
     .a  (red_sum_q),
