@@ -249,7 +249,9 @@ pipelined. From then on they advance on every core clock edge by the applied
 rate word, nanoseconds per core cycle with 40 fraction bits. Software and
 testbenches anchor the two scales with a snapshot (section 7.3). The applied rate is the
 rate register clamped to the nominal rate register plus or minus the rate
-limit register.
+limit register. Stamps need an applied rate below eight times the nominal
+period (13.9 ns per cycle), because the stamp calculator holds the time
+base elapsed over its conversion window in 32 bits.
 
 ToD(n) and E(n) denote the time of day and the time base at core clock edge
 n. The time base is never stepped. The time of day moves only by its rate,

@@ -426,7 +426,9 @@
   task automatic reset_fcs_count_now(input string where, input int fails_base);
     int low = fcs_probe_fails - fails_base;
 
-    repeat (16) @(posedge clk);
+    // A frame commits with its stamp, which may come up to 64 cycles after
+    // the start record, so a failing result counts up to that late.
+    repeat (80) @(posedge clk);
     reset_fcs_check_count(where, low, fails_base);
   endtask
 

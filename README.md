@@ -27,9 +27,9 @@ offsets that a host PTP stack writes into a mailbox.
 | Feature | State |
 |---|---|
 | 100GBASE-R receive PCS without FEC: block lock, marker lock from a 20-entry table, deskew up to the build's depth, x^58 descrambling, 64b/66b decoding | built |
-| Stamp in the lane's clock domain, mapped to core time by a per-lane tracker, corrected for deskew against the earliest marker of each round | built |
+| Stamp in the lane's clock domain, mapped by a per-lane tracker onto a nominal time that counts core cycles, corrected for deskew against the earliest marker of each round, converted to the time of day with the rate of every edge | built |
 | Time of day with rate word, rate clamp, atomic steps with epochs, coherent snapshot, 1PPS output with delay-line code that keeps every tick across a step | built |
-| Rate history: a nominal time for the trackers, the applied rate aligned with the time base and the last four changes of the rate with their ρ, for stamps and captures across rate changes | unit built; the stamp calculator and the reference capture do not read it yet |
+| Rate history: the nominal time for the trackers, the applied rate aligned with the time base and the last four changes of the rate, read by the stamp calculator and the reference capture so that stamps and captured instants hold across rate changes | built |
 | Frame output with whole-frame drops, truncation, parity poisoning and stamp pairing by start number, outputs from flops | built |
 | CRC-32 frame check of every stored frame at one beat per cycle: a failing frame leaves whole with `err`, `fcs` and an invalid stamp, and is counted | built |
 | Reference capture: PPS sampled on both clock edges with the TDC code choosing the sample, code-density calibration, validation anchored in the time base, host mailbox with sequence checks | built |
@@ -120,7 +120,8 @@ Each line gives an issue and its reason.
 - The equivalence check of the whole default build was undecided after 1,500 s, on an earlier revision, and was not run again. The reduced build and the units are checked instead.
 - `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38). A real macro's abstract must be checked for the same fault.
 - The frame output proof is bounded, after two attempts at an unbounded one: at 23 cycles from reset with every input free, and at 24 cycles with decoder words in the first 8 cycles only, because every input free to 24 cycles took 363 s of solver time under load. k-induction fails its step from an unreachable state, because the content of the frame stores (write queue, buffer, end records, descriptors, output FIFO) has no invariants yet, and the prover reads no word of a memory (formal proofs, section 5). The proof cuts the CRC result to a free input, so the CRC itself is checked by simulation only.
-- `rate_change_stamps` fails in both simulators. After a change of the applied rate, valid stamps are up to 2.97 ns from their definition at the largest rate limit and up to 71 ps at the reset limit, where the interface specification (section 7.1) allows 7.8 ps and 0.35 ps in the 28 edges before the change alone. Four causes were traced in the stamp and capture paths, none yet fixed. The deskew offsets were measured at the old rate and stay in force until the next complete marker round, so a stamp is off by its lane's offset in cycles times the change. A tag mapped after the change is extrapolated back with the new unit interval, so frames in flight across the change are off by their distance from it times the change. The position term k x 640 ps is a fixed count of time-base units and is not scaled by the applied rate, which leaves up to 27 ps at a steady rate at the largest limit. The reference capture samples the rate about 3 cycles after the pulse, so a captured instant takes the new rate 30 edges before the time base, 2 edges earlier than specified (verification, section 4.5). Exact stamps across rate changes need a stamp path that scales the offsets and position with the rate and corrects for recent changes.
+- A stamp is converted only when its wire time lies within 4,710 core cycles before the converting edge and at most four changes of the applied rate lie between the two, and is invalid otherwise (interface specification, section 7.6). Four changes within 8 us are far more than the servo makes, but register writes can make more. The applied rate must stay below eight times the nominal period.
+- Only `fcs_random` at seed 88 and `slip_after_marker` slip the earliest PCS lane. The model fixes a frame's wire time when it generates the frame's round, a few rounds ahead of the wire, so the new timing of a slipped lane, which starts at its next marker, does not reach rounds generated before that marker. Those frames fall in the slip's fault window, where the tests require an invalid stamp.
 - `pps_rate_limit` places each rate change on the edge that a snapshot of the time base shows, and only `rate_write_edge` checks the 32-edge latency of a rate write itself.
 - `fcs_positions` maps start positions to decoder word slots by the design document's rule that PCS lane k sits at slot k mod 4, which the interface specification does not state.
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
