@@ -805,25 +805,10 @@ frame_fcs              Every length from 1 to 256 bytes with a correct FCS and w
 4.5 Known failures
 ------------------
 
-The following table lists the top-level runs that ``dv/tests/known_failures.txt``
-holds, each with the first failure that both simulators show.
-
-============================== ===========================================================
-Run                            Failure
-============================== ===========================================================
-rate_change_stamps_p1_d64_s88  Valid stamps up to 2.97 ns from their definition after a
-                               change of the applied rate, and captures up to 7.4 ps from
-                               theirs for a pulse on the edge of a change or in the 30
-                               edges before it
-rate_burst_stamps_p1_d128_s93  Stamps converted after five changes that all follow their
-                               wire time are not invalid, and valid stamps are up to
-                               4.3 ns from their definition
-rate_burst_stamps_p1_d128_s94  Valid stamps up to 4.3 ns from their definition across
-                               four changes
-rate_limit_stamps_p1_d64_s95   Valid stamps up to 1.9 ns from the model for 20,000 edges
-                               after the change, then an error that falls by 1.4 ps per
-                               PCS lane (34 ps worst)
-============================== ===========================================================
+``dv/tests/known_failures.txt`` lists no run. The rate tests and the
+``fcs_random`` row at seed 88 were listed until the stamp calculator mapped
+through the rate history and the model timed a slipped lane from its last
+marker (interface specification, sections 7.1, 7.5 and 7.6).
 
 The rate tests hold every valid stamp to a floor of 20 ps from the model,
 the worst valid stamp that ``stamp_accuracy`` measured without clock noise
@@ -844,40 +829,35 @@ With ``+SWING=0`` every rate that the tests write is the nominal one, so the
 same checks run at a constant rate. The four runs above then pass in both
 simulators, with a worst valid stamp of 18.7 ps over the four.
 
-The following table gives the figures of the four runs with the current
-design, which are equal in the two simulators.
+The following table gives the figures of the four runs on the design with
+the rate history, which are equal in the two simulators.
 
 ================================= ============================== ==============================
 Case                              Seen                           Allowed
 ================================= ============================== ==============================
-rate_change_stamps, nominal       1,402 stamps, worst 12.1 ps,   20 ps
+rate_change_stamps, nominal       1,404 stamps, worst 12.1 ps,   20 ps
 stretch                           rms 3.97 ps
-One change by the reset limit     up to 70.6 ps, 1,174 of 4,727  20 ps
-(0.17 ps per cycle)               stamps beyond the floor, the
-                                  last 4,029 edges after it
-One change to the largest limit   up to 1,273 ps, 688 of 4,738   20 ps
-(3.7 ps per cycle)                beyond the floor, the last
-                                  14,461 edges after it
-34 changes of 7.8 ps per cycle    up to 2,972 ps, 3,552 of 3,757 20 ps
-360 edges apart                   beyond the floor
-Captures, pulse on edge n from    31 of 34 beyond 1 ps of the    1 ps of C, 50 ps of the true
-30 edges before a change to the   definition (worst 7.44 ps),    instant
-change                            worst 9.47 ps from the true
-                                  instant
-rate_burst_stamps, five changes   17 stamps that must be         Invalid
-200 edges apart, wire time before invalid, none of them invalid
+One change by the reset limit     4,727 stamps, worst 12.5 ps    20 ps
+(0.17 ps per cycle)
+One change to the largest limit   4,738 stamps, worst 15.3 ps    20 ps
+(3.7 ps per cycle)
+34 changes of 7.8 ps per cycle    3,757 stamps, worst 12.2 ps    20 ps
+360 edges apart
+Captures, pulse on edge n from    34 captures, worst 0.02 ps     1 ps of C, 50 ps of the true
+30 edges before a change to the   from the definition and        instant
+change                            2.04 ps from the true instant
+rate_burst_stamps, five changes   16 stamps that must be         Invalid
+200 edges apart, wire time before invalid, all invalid
 all five, new epoch
-Other stamps of the burst         262 of 458 beyond the floor,   20 ps, valid
-                                  worst 4,341 ps
-rate_burst_stamps, four changes   212 of 419 beyond the floor,   20 ps, valid
-200 edges apart                   worst 4,338 ps, 37 stamps span
-                                  all four changes, none invalid
-rate_limit_stamps, 20,000 edges   1,483 of 2,431 beyond the      20 ps
-after the change                  floor, worst 1,911 ps
-Steady stretch at the upper clamp 685 of 2,524 beyond the floor, 20 ps, slope within 0.7 ps
-                                  worst 34.2 ps, slope -1.40 ps  per lane of the nominal one
-                                  per lane against -0.07 ps at
-                                  the nominal rate
+Other stamps of the burst         442 stamps, worst 14.6 ps      20 ps, valid
+rate_burst_stamps, four changes   419 stamps, worst 11.7 ps, 37  20 ps, valid
+200 edges apart                   of them spanning all four
+                                  changes, none invalid
+rate_limit_stamps, 20,000 edges   2,431 stamps, worst 18.8 ps    20 ps
+after the change
+Steady stretch at the upper clamp 2,524 stamps, worst 16.6 ps,   20 ps, slope within 0.7 ps
+                                  slope 0.04 ps per lane against per lane of the nominal one
+                                  -0.07 ps at the nominal rate
 ================================= ============================== ==============================
 
 5. Cover points
