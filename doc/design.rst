@@ -1301,14 +1301,16 @@ a 1.739 ns clock, with ideal clocks.
 ========================= ===============
 Quantity                  Value
 ========================= ===============
-Cells                     31,225
-Area                      5,660 µm²
-Worst setup slack         +69 ps
+Cells                     31,378
+Area                      5,693 µm²
+Worst setup slack         +168 ps
 Worst hold slack (fast)   +22 ps
 ========================= ===============
 
-The worst setup path ends in the final add of the mapping multiply. The
-final add of ``mtsu_stamp_scale`` follows at +85 ps.
+The figures come from ``make synth-units`` on the revision whose final adds
+of the two multiplies take 16-bit segments (section 4.6). With 24-bit
+segments the unit alone met the clock by 69 ps, but the same adders missed
+it by up to 29 ps in the default build.
 
 4.6.8 Unit test
 ~~~~~~~~~~~~~~~
@@ -2788,17 +2790,16 @@ Implementation results
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The following table gives synthesis results of the unit alone for ASAP7 at
-the slow corner and a 1.739 ns clock, with ideal clocks. The unit is not in
-the default list of ``make synth-units`` and was run by naming it in
-``SYNTH_UNITS``.
+the slow corner and a 1.739 ns clock, with ideal clocks, from
+``make synth-units`` with the reciprocal products in halves.
 
 ============================= ===============
 Quantity                      Value
 ============================= ===============
-Cells                         8,631
-Area                          1,691 µm²
-Worst setup slack             +67 ps
-Setup slack, layout estimate  +121 ps
+Cells                         8,842
+Area                          1,753 µm²
+Worst setup slack             +123 ps
+Setup slack, layout estimate  +209 ps
 Worst hold slack (fast)       +31 ps
 ============================= ===============
 
