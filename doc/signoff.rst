@@ -259,6 +259,36 @@ offset stage behind its operand select, which now adds in two 16-bit
 segments, as does the offset error adder beside it. The register-file macro
 count (214) is unchanged.
 
+2.8 Synthesis with the Rate History
+-----------------------------------
+
+The rate history adds the nominal time, a 27-cycle rate delay, the
+reciprocal multiply and the change table once, and to each port a stamp
+conversion with six 32-bit spans, a 29 by 32 bit multiply and 13 cycles in
+place of 6. The following table gives ``make synth`` of the three netlists
+on the way to this revision, with the 100 ps synthesis margin. Setup is at
+the slow corner under ideal clocks, and hold at the fast corner.
+
+=============================== ============ ============ ==============
+Figure                          Run 1        Run 2        This revision
+=============================== ============ ============ ==============
+Cells                           426,819      427,412      427,273
+Area (um2)                      119,066      119,205      119,193
+Setup, ideal clocks (ps)        -48          -29          +12
+Setup, layout estimate (ps)     +102         +92          +105
+Hold, fast corner (ps)          +13          +13          +12
+Crossings, setup and hold (ps)  +1432, +31   +1430, +31   +1432, +31
+=============================== ============ ============ ==============
+
+Run 1 missed on the 11 by 16 bit partial products of the reciprocal
+multiply of the rate history, which now form two 11 by 8 bit halves and
+join them a cycle later, and by 12 ps on the wrap adders of the stamp
+conversion, whose age operand is now a full-width register instead of a
+sign extension. Run 2 missed on the 24-bit segments of the final adds of
+the mapping multiply, which this change did not touch, and of the new
+span-times-rate multiply, and both now add in 16-bit segments. The
+register-file macro count (214) is unchanged.
+
 3. Units
 ========
 
