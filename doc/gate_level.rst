@@ -108,17 +108,16 @@ RTL run of the same test and seed (section 4).
 ==========
 
 The following table gives the runs of ``make gls`` on the netlist of
-``make synth`` of this revision (404,241 cells and 214 register-file
-macros), the revision that holds the frame check. The run time is wall time
-on a machine that ran CI and layout beside it and includes the netlist
-compile. The whole test runs in each
+``make synth`` of this revision (427,273 cells and 214 register-file
+macros), the revision that holds the rate history. The run time is wall time
+on a machine that ran layout beside it and includes the netlist compile. The whole test runs in each
 case, without a shortened traffic phase.
 
 ============ ==== ====== ===================== =============== ============== ========
 Test         Seed Result Frames, port 0 and 1  Same as RTL run Cycles checked Run time
 ============ ==== ====== ===================== =============== ============== ========
-throughput   6    pass   7,026 and 7,024       yes             43,243         241 s
-end_to_end   3    pass   1,237 and 1,234       yes             63,368         841 s
+throughput   6    pass   7,026 and 7,024       yes             43,243         112 s
+end_to_end   3    pass   1,237 and 1,234       yes             63,368         191 s
 ============ ==== ====== ===================== =============== ============== ========
 
 Both runs start from unknown flops (all 512 TDATA bits are unknown at the
