@@ -158,9 +158,9 @@ Hold, fast corner (ps)          +3               +3
 The reduced build (one port, deskew depth 16) holds every unit and the top
 level, with one port instead of two, and its RAMs on 74
 ``fakeregfile_64x64`` and 4 ``fakeregfile_32x46`` macros. On the revision
-with the frame check it was synthesized with ``make synth-reduced``
-(223,703 cells, 54,445 um2, setup -1 ps with ideal clocks and +107 ps by the
-layout estimate, hold +11 ps) and laid out by the layout step of
+with the rate history it was synthesized with ``make synth-reduced``
+(241,694 cells, 58,019 um2, setup -3 ps with ideal clocks and +107 ps by the
+layout estimate, hold +13 ps) and laid out by the layout step of
 ``make pnr`` on five cores, beside a two-core CI run.
 
 The following table gives its figures, as the layout report of
@@ -170,22 +170,23 @@ extracted layout.
 =============================== ===============================================
 Figure                          Value
 =============================== ===============================================
-Layout cells                    251,422 and 78 register-file macros
-Cell area                       39,409 um2 (macros 17,731 um2)
-Die                             351.21 um by 351.21 um, utilization 46.9 %
-Routed nets                     260,061 of 260,061
-Router DRC violations           0 (14,801 after the first round)
+Layout cells                    272,275 and 78 register-file macros
+Cell area                       43,159 um2 (macros 17,731 um2)
+Die                             362.40 um by 362.40 um, utilization 46.9 %
+Routed nets                     281,292 of 281,292
+Router DRC violations           0
 Ports with both delays          817 of 817 (11 clock or false-path inputs)
-WC setup / hold (ps)            +208.1 / +31.2, total negative slack 0
-BC setup / hold (ps)            +517.9 / +8.1, total negative slack 0
-Wall time                       15.1 min
+WC setup / hold (ps)            +237.2 / +30.5, total negative slack 0
+BC setup / hold (ps)            +537.9 / +10.3, total negative slack 0
+Wall time                       5.5 min
 =============================== ===============================================
 
 The reduced build meets every layout figure of sign-off on the platform's
-own register-file views. The -1 ps of its synthesis under ideal clocks is
-on the calibrated-code compare of the reference capture, which the layout
-meets by 208 ps at WC. The layout before the frame check, with the same
-settings, gave +231.2 / +26.8 ps at WC and +556.2 / +10.6 ps at BC with
+own register-file views. The -3 ps of its synthesis under ideal clocks
+is met by the layout, which repairs timing on the placed netlist, by 237 ps
+at WC. The layout before the rate history, with the same settings, gave
++208.1 / +31.2 ps at WC and +517.9 / +8.1 ps at BC with 260,061 nets, and
+the one before the frame check +231.2 / +26.8 ps and +556.2 / +10.6 ps with
 243,540 nets. The default build has about 1.8 times its cells and 214
 macros, and was not laid out, because the requirements let a block past
 40,000 cells be laid out at reduced size and unit by unit.
@@ -298,8 +299,8 @@ register-file macro count (214) is unchanged.
 Each unit of ``make synth-units``, and the marker round timer of the port,
 is also laid out alone from the same settings and constraints, because the
 equivalence check of the whole netlist does not finish (section 4). All
-thirteen, the frame check unit included, were synthesized and laid out
-again on the revision with the frame check, one after the other on five
+fourteen, the rate history unit included, were synthesized and laid out
+again on the revision with the rate history, one after the other on five
 cores by the layout step of ``make pnr``. Their ports carry the port delays
 of the constraints, which do not hold inside the whole design, so their
 timing is given for reference and is not the sign-off figure. The frame
@@ -312,19 +313,20 @@ slacks are the worst of each corner on the extracted layout.
 Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC setup/hold Wall
                                    (%)                        (ps)          (ps)          (min)
 ====================== =========== ====== ============= ===== ============= ============= =====
-``mtsu_lane_rx``       9,202       47.5   9196/9196     0     +550/+57      +722/+25      1.1
-``mtsu_marker_lock``   3,436       52.8   4025/4025     0     +357/+45      +617/+17      1.4
-``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      1.0
-``mtsu_deskew``        41,322 + 48 47.2   43996/43996   0     +427/+57      +637/+12      5.4
-``mtsu_pcs_decode``    7,167       49.6   7509/7509     0     +384/+58      +649/+25      1.2
-``mtsu_lane_tracker``  7,832       47.2   8809/8809     0     +344/+57      +639/+26      1.1
-``mtsu_stamp``         24,501      48.2   26336/26336   0     +325/+39      +672/+15      1.4
-``mtsu_tod``           16,577      47.7   17119/17119   0     +319/+50      +684/+22      0.9
+``mtsu_lane_rx``       9,202       47.5   9196/9196     0     +550/+57      +722/+25      0.9
+``mtsu_marker_lock``   3,436       52.8   4025/4025     0     +357/+45      +617/+17      0.8
+``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      0.8
+``mtsu_deskew``        41,322 + 48 47.2   43996/43996   0     +427/+57      +637/+12      1.8
+``mtsu_pcs_decode``    7,167       49.6   7509/7509     0     +384/+58      +649/+25      0.8
+``mtsu_lane_tracker``  7,832       47.2   8809/8809     0     +344/+57      +639/+26      0.8
+``mtsu_stamp``         34,924      47.8   37722/37722   0     +336/+38      +664/+14      1.1
+``mtsu_tod``           16,577      47.7   17119/17119   0     +319/+50      +684/+22      1.0
 ``mtsu_frame_out``     52,597 + 56 46.8   55348/55348   0     +362/+55      +602/+6       1.7
-``mtsu_frame_fcs``     6,750       47.4   6988/6988     0     +440/+63      +745/+30      1.0
-``mtsu_regs``          27,766      51.4   30959/30959   0     +176/+63      +514/+28      1.6
-``mtsu_ref_capture``   14,447 + 6  47.4   15512/15512   0     +275/+59      +633/+18      1.2
-``mtsu_servo``         11,180      49.0   12160/12160   0     +236/+55      +635/+24      1.0
+``mtsu_frame_fcs``     6,750       47.4   6988/6988     0     +440/+63      +745/+30      0.8
+``mtsu_regs``          27,766      51.4   30959/30959   0     +176/+63      +514/+28      1.2
+``mtsu_ref_capture``   15,647 + 6  47.6   16664/16664   0     +254/+57      +632/+6       0.9
+``mtsu_servo``         11,180      49.0   12160/12160   0     +236/+55      +635/+24      0.9
+``mtsu_rate_hist``     10,713      49.0   11243/11243   0     +538/+50      +705/+21      0.9
 ====================== =========== ====== ============= ===== ============= ============= =====
 
 Every unit routed with no DRC violation and met setup and hold at both
@@ -397,25 +399,26 @@ Netlist                    Cells        Wall (s)   Result
 ========================== ============ ========== ============================
 ``mtsu_build``, synthesis  363,357      1,500      undecided (budget), earlier
                                                    revision
-``mtsu_build``, reduced    251,422      317        equivalent
-``mtsu_lane_rx``           9,202        6          equivalent
-``mtsu_marker_lock``       3,436        3          equivalent
-``mtsu_marker_round``      57           2          equivalent
-``mtsu_deskew``            41,322       65         equivalent
-``mtsu_pcs_decode``        7,167        9          equivalent
-``mtsu_lane_tracker``      7,832        10         equivalent
-``mtsu_stamp``             24,501       49         equivalent
-``mtsu_tod``               16,577       13         equivalent
-``mtsu_frame_out``         52,597       44         equivalent
-``mtsu_frame_fcs``         6,750        7          equivalent
-``mtsu_regs``              27,766       19         equivalent
-``mtsu_ref_capture``       14,447       11         equivalent
-``mtsu_servo``             11,180       11         equivalent
+``mtsu_build``, reduced    272,275      151        equivalent
+``mtsu_lane_rx``           9,202        2          equivalent
+``mtsu_marker_lock``       3,436        1          equivalent
+``mtsu_marker_round``      57           1          equivalent
+``mtsu_deskew``            41,322       15         equivalent
+``mtsu_pcs_decode``        7,167        2          equivalent
+``mtsu_lane_tracker``      7,832        3          equivalent
+``mtsu_stamp``             34,924       18         equivalent
+``mtsu_tod``               16,577       5          equivalent
+``mtsu_frame_out``         52,597       23         equivalent
+``mtsu_frame_fcs``         6,750        3          equivalent
+``mtsu_regs``              27,766       11         equivalent
+``mtsu_ref_capture``       15,647       7          equivalent
+``mtsu_servo``             11,180       5          equivalent
+``mtsu_rate_hist``         10,713       4          equivalent
 ========================== ============ ========== ============================
 
 The reduced build (section 2.5) was checked by the equivalence step of
 ``make pnr``, against its source with the same top parameters. Every routed
-netlist of the revision with the frame check is proven equal to its RTL.
+netlist of the revision with the rate history is proven equal to its RTL.
 
 5. Not Run and Misses
 =====================
@@ -429,7 +432,7 @@ Check                              Status
 Layout of the default build        Not run on this revision. The requirements
                                    let a block past 40,000 cells be laid out
                                    at reduced size and unit by unit, and the
-                                   reduced build and the thirteen units
+                                   reduced build and the fourteen units
                                    stand in for it. Its one earlier layout, on RAMs
                                    of ``fakeregfile_128x64``, stopped in
                                    detailed routing with 7,764 violations
@@ -446,8 +449,8 @@ Equivalence of the top level       Proven for the reduced build only.
                                    only the routed netlist of the reduced
                                    build holds them (section 4).
 Synthesis margin                   ``make synth`` meets with ideal clocks
-                                   (+9 ps) because synthesis aims at each
-                                   clock less 100 ps (sections 2.6 and 2.7).
+                                   (+12 ps) because synthesis aims at each
+                                   clock less 100 ps (sections 2.6 to 2.8).
 GDS merge and KLayout DRC          The merge was run by the flow for each
                                    layout. The KLayout rule deck was not run.
 ================================== ============================================
