@@ -93,10 +93,9 @@ list only when the whole list ran, so after a partial run the report fails.
 
 The following table gives the figures of the coverage report over the
 Verilator runs of ``make test`` in a CI run from a clean clone with
-``.ci/run`` on eight cores (``make coverage-report``), on revision f180efc.
-Of its 121 Verilator runs (24 unit and 97 top-level), the 119 that passed
-count. The two known failures (``fcs_random`` at seed 88 and
-``rate_change_stamps``) are not counted. The files of the reference capture unit and
+``.ci/run`` on two cores (``make coverage-report``), on revision b2959b6.
+All of its 126 Verilator runs (25 unit and 101 top-level) passed and
+count, and no test is a known failure. The files of the reference capture unit and
 the servo are reported under Other, because the unit table of
 ``dv/coverage.py`` does not name them.
 
@@ -108,14 +107,15 @@ Marker lock            164     163    99.4     187     185    98.9
 Deskew buffers         286     286   100.0     334     334   100.0
 Decoder                213     213   100.0     254     254   100.0
 Lane tracker           307     303    98.7     345     340    98.6
-Stamp calculator       474     472    99.6     536     534    99.6
+Stamp calculator       572     570    99.7     635     633    99.7
 Time of day            519     515    99.2     584     579    99.1
+Rate history           148     148   100.0     167     167   100.0
 Frame output           544     521    95.8     652     626    96.0
 Registers              560     551    98.4     615     603    98.0
 Shared blocks           77      64    83.1      92      78    84.8
-Top level                9       9   100.0      10      10   100.0
-Other                 1166    1157    99.2    1362    1346    98.8
-RTL total             4488    4423    98.6    5169    5087    98.4
+Top level                4       4   100.0       4       4   100.0
+Other                 1188    1179    99.2    1382    1366    98.8
+RTL total             4751    4686    98.6    5449    5367    98.5
 ==================== ======= ======= ======= ======= ======= =======
 
 The RAM wrapper (``mtsu_ram_1r1w``, 53.6 % of lines) and the frame check
@@ -130,20 +130,20 @@ plan over the passing top-level runs.
 ============================ ===== =========
 Cover point                  Bins  Least hit
 ============================ ===== =========
-Start on each PCS lane       20    20,183
-Each terminate type          8     41,792
-Last beat of 1 to 32 bytes   32    10,256
-Start after terminate        1     194,599
-Start in a marker gap        1     714
+Start on each PCS lane       20    23,116
+Each terminate type          8     47,626
+Last beat of 1 to 32 bytes   32    11,120
+Start after terminate        1     237,582
+Start in a marker gap        1     801
 Cancelled frame              1     145
-Dropped frame                1     21,603
-Truncated frame              1     12,460
+Dropped frame                1     22,331
+Truncated frame              1     13,104
 Parity error on a frame      1     4
-Stamp in a new epoch         1     15
+Stamp in a new epoch         1     17
 Stamp across a rollover      1     1
 Degraded or invalid stamp    2     3,003
-FCS check results            4     12,460
-Port fault and realignment   1     25
+FCS check results            4     13,104
+Port fault and realignment   1     28
 Gray jump counted            1     7
 Reference capture events     9     1
 Servo events                 5     1

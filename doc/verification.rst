@@ -1049,20 +1049,21 @@ about 18 minutes, so on two cores the run is bound by its total CPU time,
 about 67 minutes, and not by that chain.
 
 The following table gives the wall time of ``.ci/run`` from a clean clone
-with an empty HOME on revision f180efc, each run alone on one eight-core
-machine on 2026-12-21, the two-core run on cores 0 and 1 with the other
-cores idle. An earlier two-core run, on 01fb11a (one frame writer assertion
-earlier, 23 unit and 86 top-level tests), passed in 56 min 13 s beside the
-layout runs.
+with an empty HOME, on 2026-12-21. The two-core run of b2959b6 used cores 0
+and 1, and the layout runs of ``make pnr`` held five of the other cores for
+its first 25 minutes. The runs of f180efc, which had two known failures and
+fewer tests (24 unit and 97 top-level), were each alone on the machine.
 
 ============ ==================== ============== =========================================
 Cores        Revision             Wall time      Outcome
 ============ ==================== ============== =========================================
+2            b2959b6              66 min 21 s    passed, 252 of 252 test runs, test stage
+                                                 3,712 s
 8            f180efc              20 min 14 s    passed, 238 of 238 test runs that are not
                                                  known failures, test stage 1,056 s
 2            f180efc              54 min 39 s    passed, 238 of 238 test runs that are not
                                                  known failures, test stage 3,055 s
 ============ ==================== ============== =========================================
 
-The test stage of the eight-core run took 1,788 s of CPU time for builds,
-3,482 s for Verilator runs and 1,880 s for simulator runs.
+The test stage of the two-core run of b2959b6 took 2,017 s of CPU time for
+builds, 3,737 s for Verilator runs and 1,645 s for simulator runs.

@@ -66,57 +66,53 @@ and the layout targets run outside CI.
 
 ## Measured results
 
-The synthesis, layout, equivalence and gate-level figures were measured on
-the RTL of revision `01fb11a`, which later commits change only in one
-assertion of the frame writer, outside what synthesis reads. The test,
-coverage, proof and mutant figures come from the eight-core `.ci/run` of
-revision `f180efc`. Later commits change documents and fold repeated code
-in the model's error injectors and the frame output unit test, after which
-the affected runs print the same lines in the four-state simulator. The
-model now times a slipped lane's positions from its last marker, as the
-interface specification (section 7.5) states, and with it `fcs_random` at
-seed 88 passes in both simulators and is no longer a known failure. Only the
-slip, skew, marker, frame check and accuracy rows of the test list were run
-again on that change. Each row names the make target that produced it. Targets are those
-of the requirements. The full tables are in `doc/verification.rst`, `doc/coverage.rst`, `doc/formal.rst`,
-`doc/mutants.rst`, `doc/gate_level.rst`, `doc/signoff.rst` and
-`tools/README.rst`.
+The figures were measured on revisions that hold the RTL of this one:
+synthesis, layout, equivalence and the gate-level runs on `7054d2c`, and
+the two-core `.ci/run` on `b2959b6`, whose tests are also those of this
+revision. Commits after `b2959b6` change documents only. Each row names
+the make target that produced it. Targets are those of the requirements.
+The full tables are in `doc/verification.rst`, `doc/coverage.rst`,
+`doc/formal.rst`, `doc/mutants.rst`, `doc/gate_level.rst`,
+`doc/signoff.rst` and `tools/README.rst`.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Stamp accuracy, 2 ports, lane clocks at +100 and -100 ppm with 3 ps rms edge jitter and 50 ppm of wander, skew up to 64 blocks, after 65,536 settling cycles | 99.9 % within 400 ps, none valid beyond 800 ps | 10,604 stamps, 100 % within 400 ps, worst valid 32 ps | `make test` (`stamp_accuracy`) |
 | Throughput, back-to-back 64-byte frames on every port, TREADY low one cycle in four | every frame once with one stamp | every frame delivered once with its stamp, no drop and no frame flagged, at 2 and 3 ports, and with starts at all four block positions of the decoder word | `make test` (`throughput`, `fcs_positions`) |
 | Frame check, data bit errors that keep the sync header, 2 ports at line rate, TREADY low one cycle in four | every corrupted frame flagged and counted, every clean frame passes | 31 and 30 frames altered, each with `err`, `fcs` and an invalid stamp, none clean flagged, FCS_ERR_CNT equal to the model | `make test` (`fcs_bit_errors`) |
+| Stamps across changes of the applied rate: one change at the reset and at the largest limit, 34 swings between the clamps, bursts of four and five changes 200 edges apart, a steady run at the upper clamp | the definitions of interface specification sections 7.1 and 7.5 at every edge, invalid where section 7.6 says, captures within 1 ps of section 8.1 | every valid stamp within the 20 ps accuracy floor of the model (worst 18.8 ps), the 16 stamps that the five-change rule makes invalid invalid and no other, captures 0.02 ps from their definition; before the rate history, stamps were up to 2.97 ns off | `make test` (`rate_change_stamps`, `rate_burst_stamps`, `rate_limit_stamps`) |
+| Stamps around a whole-block slip of the earliest PCS lane, toward more and toward less skew | valid stamps within 800 ps of the model, invalid from the lane's next marker until realignment | 798 and 809 valid stamps on whole frames in windows of 12.6 us, worst 12 ps, the first stamp after each fault invalid | `make test` (`slip_after_marker`, `fcs_random`) |
 | Lane fault recovery, one physical lane lost for 1,000 blocks, also at +100 ppm | valid stamps within two marker intervals (26.2 us at 1,024 blocks) | 7.4 us, also at +100 ppm | `make test` (`lane_fault_recovery`) |
 | Servo convergence, 20 us offset and 50 ppm error, 1 us step threshold, +/-2 ns reference noise, PPS period and update interval 1 ms | one step, then under 5 ns within 20 updates, no second step | one step, error under 5 ns from the first update after it, worst 1.73 ns, frequency term -50.2 ppm (both simulators) | `make test` (`servo_convergence`) |
 | Servo update grid, PPS source at k = 1 to 4 reference periods, one pulse missing, mailbox | one update per interval on the grid (interface specification, section 8.5) | 12, 6, 4 and 3 updates in 12 periods at k = 1 to 4, each one interval apart, a missing pulse moves only its own update, mailbox at 20 and 100 us as the model gives | `make test` (`servo_grid`, `servo`) |
 | PPS output across steps, rate changes up to the rate limit, REF_PERIOD and PPS_WIDTH changes, and steps in the first cycles after the core reset | every tick reached gives one pulse with its code and width as the interface specification, sections 7.1 to 7.4, states | every rise, fall and code equal to the cycle model, 0 mismatches, in each of `pps_step`, `step_after_reset`, `pps_period_change`, `pps_width_change` and `pps_rate_limit` (42 steps at the largest and the reset rate limit of both signs); rate writes land 32 edges after the write | `make test` (those tests, `rate_write_edge`) |
 | PPS capture against the true pulse instant | within 50 ps (interface specification, section 8.8) | worst 3.3 ps with an ideal converter, 4.9 ps after calibrating a converter with unequal bins | `make test` (`pps_train`, `tdc_calibration`) |
-| Tests, unit and top level, in both simulators | all pass | 238 passed, 0 failed (24 unit and 97 top-level tests, each in both simulators); 2 known failures in both simulators, `fcs_random` at seed 88 and `rate_change_stamps` (see the known issues) | `make test` |
-| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 98.6 % of lines (4,423 of 4,488) and 98.4 % of branches (5,087 of 5,169), all 17 cover points hit | `make coverage` |
-| Proofs | all proved | 8 of 8 pass (1 min 47 s as the CI stage on 8 cores): 5 unbounded (k-induction to depth 16 for the dual-clock FIFO); the frame output bounded at 23 cycles with every input free, and at 24 cycles with decoder words in the first 8, whose cover run reaches a full-buffer drop of the followed frame and the delivery of the frame behind it, with the frame check in place; its unbounded form not closed; the same properties pass in the simulator | `make formal` |
-| Mutants, one-line RTL faults | every one killed or proved equivalent | 39 killed of 40, 1 proved equivalent and waived (a reset value that is never read) | `make mutants` |
-| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | on `f180efc`, 2026-12-21: 8 cores (`taskset -c 0-7`, machine otherwise idle) passed in 20 min 14 s; 2 cores (`taskset -c 0,1`, the other cores idle) passed in 54 min 39 s | `.ci/run` |
-| Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 404,241 cells, 114,572 um2 with 214 register files; setup +9 ps with ideal clocks (no endpoint below zero), +90 ps by the layout estimate, hold +11 ps; crossings timed and met (+1,432 ps setup, +31 ps hold); synthesized against the clocks less 100 ps of margin, reported against the plain clocks | `make synth` |
+| Tests, unit and top level, in both simulators | all pass | 252 passed, 0 failed (25 unit and 101 top-level tests, each in both simulators), no known failure | `make test` |
+| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 98.6 % of lines (4,686 of 4,751) and 98.5 % of branches (5,367 of 5,449), all 17 cover points hit | `make coverage` |
+| Proofs | all proved | 8 of 8 pass (2 min 5 s as the CI stage on 2 cores): 5 unbounded (k-induction to depth 16 for the dual-clock FIFO); the frame output bounded at 23 cycles with every input free, and at 24 cycles with decoder words in the first 8, whose cover run reaches a full-buffer drop of the followed frame and the delivery of the frame behind it, with the frame check in place; its unbounded form not closed; the same properties pass in the simulator | `make formal` |
+| Mutants, one-line RTL faults | every one killed or proved equivalent | 43 killed of 44, 1 proved equivalent and waived (a reset value that is never read) | `make mutants` |
+| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | on `b2959b6`, 2026-12-21: 2 cores (`taskset -c 0,1`, the layout runs on five other cores for its first 25 minutes) passed in 66 min 21 s; the 8-core run of this revision follows in the next commit | `.ci/run` |
+| Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 427,273 cells, 119,193 um2 with 214 register files; setup +12 ps with ideal clocks (no endpoint below zero), +105 ps by the layout estimate, hold +12 ps; crossings timed and met (+1,432 ps setup, +31 ps hold); synthesized against the clocks less 100 ps of margin, reported against the plain clocks | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
-| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 260,061 of 260,061 nets routed, 0 violations, WC setup +208 ps and hold +31 ps, BC setup +518 ps and hold +8 ps, 78 register-file macros | `make pnr` |
-| Layout of every unit alone, the frame check unit included, same settings | as above | 13 of 13 units routed with 0 violations and no negative slack at WC and BC; worst WC setup +176 ps (register block), worst hold +6 ps (frame output at BC) | `make pnr` |
-| Equivalence of the routed netlists | proved | reduced build (317 s) and all 13 units equivalent to their RTL | `make pnr` |
+| Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 281,292 of 281,292 nets routed, 0 violations, WC setup +237 ps and hold +31 ps, BC setup +538 ps and hold +10 ps, 78 register-file macros | `make pnr` |
+| Layout of every unit alone, the rate history unit included, same settings | as above | 14 of 14 units routed with 0 violations and no negative slack at WC and BC; worst WC setup +176 ps (register block), worst hold +6 ps (reference capture and frame output at BC) | `make pnr` |
+| Equivalence of the routed netlists | proved | reduced build (151 s) and all 14 units equivalent to their RTL | `make pnr` |
 
 The requirements allow a block past 40,000 cells to be laid out at a reduced
 size or unit by unit, so the reduced build (1 port, deskew depth 16) and the
-thirteen units alone are the layouts of record, and the default build is
+fourteen units alone are the layouts of record, and the default build is
 synthesized and timed only.
 
-Release 1.0 is not named. Every sign-off check passes on the revisions
-above, and no known issue below is a data corruption or a hang, but one
-gives wrong times on an output: stamps after a change of the applied rate.
+Release 1.0 is named once the eight-core `.ci/run` of this revision has
+passed, and the commit that follows it gives that run's figures. Every other
+sign-off check above passes on its RTL, and no known issue below is a data
+corruption, a wrong time on an output or a hang.
 
 ## Known issues
 
 Each line gives an issue and its reason.
 
-- `make synth` meets 575 MHz with ideal clocks (+9 ps) only because synthesis aims at the clocks less 100 ps, which absorbs most of the redraw of the gate order that any RTL change causes (up to 146 ps of worst slack on one unit across seeds). Even with the margin, the first two netlists with the frame check missed by 31 ps and 8 ps on stamp calculator paths that the change did not touch, which were then restructured (sign-off, section 2.7).
+- `make synth` meets 575 MHz with ideal clocks (+12 ps) only because synthesis aims at the clocks less 100 ps, which absorbs most of the redraw of the gate order that any RTL change causes (up to 146 ps of worst slack on one unit across seeds). Even with the margin, the first two netlists with the rate history missed by 48 ps and 29 ps, the second on the final add of the stamp mapping multiply, which the change did not touch, and the failing adders and products were then split (sign-off, section 2.8).
 - The equivalence check of the whole default build was undecided after 1,500 s, on an earlier revision, and was not run again. The reduced build and the units are checked instead.
 - `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38). A real macro's abstract must be checked for the same fault.
 - The frame output proof is bounded, after two attempts at an unbounded one: at 23 cycles from reset with every input free, and at 24 cycles with decoder words in the first 8 cycles only, because every input free to 24 cycles took 363 s of solver time under load. k-induction fails its step from an unreachable state, because the content of the frame stores (write queue, buffer, end records, descriptors, output FIFO) has no invariants yet, and the prover reads no word of a memory (formal proofs, section 5). The proof cuts the CRC result to a free input, so the CRC itself is checked by simulation only.
