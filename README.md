@@ -118,6 +118,7 @@ Each line gives an issue and its reason.
 - The frame output proof is bounded, after two attempts at an unbounded one: at 23 cycles from reset with every input free, and at 24 cycles with decoder words in the first 8 cycles only, because every input free to 24 cycles took 363 s of solver time under load. k-induction fails its step from an unreachable state, because the content of the frame stores (write queue, buffer, end records, descriptors, output FIFO) has no invariants yet, and the prover reads no word of a memory (formal proofs, section 5). The proof cuts the CRC result to a free input, so the CRC itself is checked by simulation only.
 - A stamp is converted only when its wire time lies within 4,710 core cycles before the converting edge and at most four changes of the applied rate lie between the two, and is invalid otherwise (interface specification, section 7.6). Four changes within 8 us are far more than the servo makes, but register writes can make more. The applied rate must stay below eight times the nominal period.
 - Only `fcs_random` at seed 88 and `slip_after_marker` slip the earliest PCS lane. The model fixes a frame's wire time when it generates the frame's round, a few rounds ahead of the wire, so the new timing of a slipped lane, which starts at its next marker, does not reach rounds generated before that marker. Those frames fall in the slip's fault window, where the tests require an invalid stamp.
+- Two reset details were found by reading the rate path and left, because neither can reach an output. The stamp conversion's registered copy of the history set has no reset, so if the core clock stopped during the reset and a port's latency register were nonzero at the release, the latency apply could be unknown for one cycle; at the top level those registers reset to zero. The reference capture's rate delays reset to zero where the aligned rate resets to nominal, and no PPS edge can be detected within three cycles of the release.
 - `pps_rate_limit` places each rate change on the edge that a snapshot of the time base shows, and only `rate_write_edge` checks the 32-edge latency of a rate write itself.
 - `fcs_positions` maps start positions to decoder word slots by the design document's rule that PCS lane k sits at slot k mod 4, which the interface specification does not state.
 - The AXI4-Lite ready outputs are a room flop gated by the synchronized core reset, one AND gate from the pin, because the specification has them rise on the second edge after the release. TLAST is likewise gated by TVALID, so it is known from reset.
