@@ -1049,7 +1049,8 @@ about 18 minutes, so on two cores the run is bound by its total CPU time,
 about 67 minutes, and not by that chain.
 
 The following table gives the wall time of ``.ci/run`` from a clean clone
-with an empty HOME, on 2026-12-21. The two-core run of b2959b6 used cores 0
+with an empty HOME, on 2026-12-21. The eight-core run of 9f60b2b, whose
+tests are those of b2959b6, was alone on the machine. The two-core run of b2959b6 used cores 0
 and 1, and the layout runs of ``make pnr`` held five of the other cores for
 its first 25 minutes. The runs of f180efc, which had two known failures and
 fewer tests (24 unit and 97 top-level), were each alone on the machine.
@@ -1057,6 +1058,8 @@ fewer tests (24 unit and 97 top-level), were each alone on the machine.
 ============ ==================== ============== =========================================
 Cores        Revision             Wall time      Outcome
 ============ ==================== ============== =========================================
+8            9f60b2b              22 min 47 s    passed, 252 of 252 test runs, test stage
+                                                 1,206 s
 2            b2959b6              66 min 21 s    passed, 252 of 252 test runs, test stage
                                                  3,712 s
 8            f180efc              20 min 14 s    passed, 238 of 238 test runs that are not

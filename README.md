@@ -66,10 +66,12 @@ and the layout targets run outside CI.
 
 ## Measured results
 
-The figures were measured on revisions that hold the RTL of this one:
+Release 1.0 is revision `9f60b2b`, on which the eight-core `.ci/run`
+passed. Its other figures were measured on revisions that hold its RTL:
 synthesis, layout, equivalence and the gate-level runs on `7054d2c`, and
-the two-core `.ci/run` on `b2959b6`, whose tests are also those of this
-revision. Commits after `b2959b6` change documents only. Each row names
+the two-core `.ci/run` on `b2959b6`, whose tests are also those of the
+release. Commits after `b2959b6` change documents only, and those after the
+release add its figures and list two reset details. Each row names
 the make target that produced it. Targets are those of the requirements.
 The full tables are in `doc/verification.rst`, `doc/coverage.rst`,
 `doc/formal.rst`, `doc/mutants.rst`, `doc/gate_level.rst`,
@@ -91,7 +93,7 @@ The full tables are in `doc/verification.rst`, `doc/coverage.rst`,
 | Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 98.6 % of lines (4,686 of 4,751) and 98.5 % of branches (5,367 of 5,449), all 17 cover points hit | `make coverage` |
 | Proofs | all proved | 8 of 8 pass (2 min 5 s as the CI stage on 2 cores): 5 unbounded (k-induction to depth 16 for the dual-clock FIFO); the frame output bounded at 23 cycles with every input free, and at 24 cycles with decoder words in the first 8, whose cover run reaches a full-buffer drop of the followed frame and the delivery of the frame behind it, with the frame check in place; its unbounded form not closed; the same properties pass in the simulator | `make formal` |
 | Mutants, one-line RTL faults | every one killed or proved equivalent | 43 killed of 44, 1 proved equivalent and waived (a reset value that is never read) | `make mutants` |
-| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | on `b2959b6`, 2026-12-21: 2 cores (`taskset -c 0,1`, the layout runs on five other cores for its first 25 minutes) passed in 66 min 21 s; the 8-core run of this revision follows in the next commit | `.ci/run` |
+| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | on `b2959b6`, 2026-12-21: 2 cores (`taskset -c 0,1`, the layout runs on five other cores for its first 25 minutes) passed in 66 min 21 s; on `9f60b2b`, the same day: 8 cores (`taskset -c 0-7`, machine otherwise idle) passed in 22 min 47 s | `.ci/run` |
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 427,273 cells, 119,193 um2 with 214 register files; setup +12 ps with ideal clocks (no endpoint below zero), +105 ps by the layout estimate, hold +12 ps; crossings timed and met (+1,432 ps setup, +31 ps hold); synthesized against the clocks less 100 ps of margin, reported against the plain clocks | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports | pass, every control output known from reset | both pass with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
 | Layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 281,292 of 281,292 nets routed, 0 violations, WC setup +237 ps and hold +31 ps, BC setup +538 ps and hold +10 ps, 78 register-file macros | `make pnr` |
@@ -103,10 +105,9 @@ size or unit by unit, so the reduced build (1 port, deskew depth 16) and the
 fourteen units alone are the layouts of record, and the default build is
 synthesized and timed only.
 
-Release 1.0 is named once the eight-core `.ci/run` of this revision has
-passed, and the commit that follows it gives that run's figures. Every other
-sign-off check above passes on its RTL, and no known issue below is a data
-corruption, a wrong time on an output or a hang.
+Release 1.0 is revision `9f60b2b`. Every sign-off check above passes on its
+RTL, and no known issue below is a data corruption, a wrong time on an
+output or a hang.
 
 ## Known issues
 
