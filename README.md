@@ -91,7 +91,7 @@ The full tables are in `doc/verification.rst`, `doc/coverage.rst`,
 | PPS capture against the true pulse instant | within 50 ps (interface specification, section 8.8) | worst 3.3 ps with an ideal converter, 4.9 ps after calibrating a converter with unequal bins | `make test` (`pps_train`, `tdc_calibration`) |
 | Tests, unit and top level, in both simulators | all pass | 252 passed, 0 failed (25 unit and 101 top-level tests, each in both simulators), no known failure | `make test` |
 | Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 98.6 % of lines (4,686 of 4,751) and 98.5 % of branches (5,367 of 5,449), all 17 cover points hit | `make coverage` |
-| Proofs | all proved | 8 of 8 pass (2 min 5 s as the CI stage on 2 cores): 5 unbounded (k-induction to depth 16 for the dual-clock FIFO); the frame output bounded at 23 cycles with every input free, and at 24 cycles with decoder words in the first 8, whose cover run reaches a full-buffer drop of the followed frame and the delivery of the frame behind it, with the frame check in place; its unbounded form not closed; the same properties pass in the simulator | `make formal` |
+| Proofs | all proved | 8 of 8 pass (1 min 43 s as the CI stage on 8 cores): 5 unbounded (k-induction to depth 16 for the dual-clock FIFO); the frame output bounded at 23 cycles with every input free, and at 24 cycles with decoder words in the first 8, whose cover run reaches a full-buffer drop of the followed frame and the delivery of the frame behind it, with the frame check in place; its unbounded form not closed; the same properties pass in the simulator | `make formal` |
 | Mutants, one-line RTL faults | every one killed or proved equivalent | 43 killed of 44, 1 proved equivalent and waived (a reset value that is never read) | `make mutants` |
 | CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | on `b2959b6`, 2026-12-21: 2 cores (`taskset -c 0,1`, the layout runs on five other cores for its first 25 minutes) passed in 66 min 21 s; on `9f60b2b`, the same day: 8 cores (`taskset -c 0-7`, machine otherwise idle) passed in 22 min 47 s | `.ci/run` |
 | Whole design, default build, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 427,273 cells, 119,193 um2 with 214 register files; setup +12 ps with ideal clocks (no endpoint below zero), +105 ps by the layout estimate, hold +12 ps; crossings timed and met (+1,432 ps setup, +31 ps hold); synthesized against the clocks less 100 ps of margin, reported against the plain clocks | `make synth` |
