@@ -437,30 +437,14 @@ module mtsu_rate_hist
     hist.horizon_valid |-> hist.seg[RATE_SEGS-1].valid && age_q[RATE_SEGS-1] < age_q[RATE_SEGS]
                            && hist.nom - hist.horizon < OFS_W'(WINDOW_RAW >> DROP_W));
 
-  // Each set is one edge on from the last: its time base advanced by the
-  // last set's rate, and its ρ is that rate over nominal.
-  logic [  TB_W-1:0] hist_tb_prev_q;
-  logic [RATE_W-1:0] hist_rate_prev_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hist_tb_prev_q   <= '0;
-      hist_rate_prev_q <= RATE_NOMINAL;
-    end else begin
-      hist_tb_prev_q   <= hist.tod.tb;
-      hist_rate_prev_q <= hist.rate;
-    end
-  end
-
-  a_set_advance :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hist_tb_prev_q != '0 |-> hist.tod.tb - hist_tb_prev_q == TB_W'(hist_rate_prev_q >> DROP_W)
-                          || hist.tod.tb - hist_tb_prev_q == TB_W'(hist_rate_prev_q >> DROP_W) + 1'b1);
-
+  // The set's time base advance follows from a_rate_aligned, because the
+  // set is tod and rate_tb one register later. Its ρ is that of the last
+  // set's rate.
   a_set_rho :
   assert property (@(posedge clk) disable iff (!rst_n)
-    128'(hist.rho) * 128'(RATE_NOMINAL) <= (128'(hist_rate_prev_q) << RHO_FRAC_W) + 128'(RATE_NOMINAL)
-    && (128'(hist_rate_prev_q) << RHO_FRAC_W) < (128'(hist.rho) + 128'd1) * 128'(RATE_NOMINAL));
+    128'(hist.rho) * 128'(RATE_NOMINAL) <= (128'($past(hist.rate)) << RHO_FRAC_W)
+                                           + 128'(RATE_NOMINAL)
+    && (128'($past(hist.rate)) << RHO_FRAC_W) < (128'(hist.rho) + 128'd1) * 128'(RATE_NOMINAL));
 
   a_newest_coherent :
   assert property (@(posedge clk) disable iff (!rst_n)
