@@ -71,7 +71,9 @@ passed. Its other figures were measured on revisions that hold its RTL:
 synthesis, layout, equivalence and the gate-level runs on `7054d2c`, and
 the two-core `.ci/run` on `b2959b6`, whose tests are also those of the
 release. Commits after `b2959b6` change documents only, and those after the
-release add its figures and list two reset details. Each row names
+release add its figures, list two reset details and drop one assertion of
+the rate history unit that repeated another one register later, outside
+what synthesis reads (its unit test, lint and mutants were run again). Each row names
 the make target that produced it. Targets are those of the requirements.
 The full tables are in `doc/verification.rst`, `doc/coverage.rst`,
 `doc/formal.rst`, `doc/mutants.rst`, `doc/gate_level.rst`,
