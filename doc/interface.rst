@@ -124,6 +124,19 @@ bytes are not checked. The marker interval register gives the number of
 blocks per PCS lane from one marker to the next. It must be at least 256 and
 more than twice the deskew depth plus 8 (the standard value is 16384).
 
+Each port takes its mode (section 10.1) and its marker interval together,
+and a change of either restarts the port. The frame in progress ends with
+``err``, or is cancelled when none of its data bytes was delivered, the
+deskew offsets are cleared, every marker lock of the port is dropped, and
+alignment starts again on the next round in which all lanes are locked in
+the new setting. Block lock is kept in PCS mode, because it does not depend
+on the interval. Frames and stamps decoded before the restart keep the rules
+of section 7.6, and a stamp converted after it is invalid until a complete
+offset set has been measured in the new setting. A write that leaves the
+port's interval as it was does not restart the port. MARKER_INTERVAL is one
+register for all ports, so a write restarts every port whose interval
+changes.
+
 Payloads are descrambled with x^58 + x^39 + 1 across the aggregate stream.
 Markers are removed and do not advance the descrambler. Control block types
 0x1E, 0x4B, 0x78 and the eight terminate types are decoded. A start block
@@ -780,10 +793,11 @@ stepped time and the new epoch.
 A port receives either 100GBASE-R without FEC (sections 4.1 to 4.3) or the
 RS-FEC sublayer of IEEE 802.3 clause 91 in its RS(528,514) form, which
 100GBASE-CR4, KR4 and SR4 links use. FEC_CTRL.ENABLE of the port page
-selects the mode. It is a lane setting, and a change restarts the port: the
-frame in progress ends with ``err``, the deskew offsets are cleared, every
-lock of the port's lane front ends and marker lock engines is dropped, and
-lock and alignment start again in the new mode. RS(544,514) and the high
+selects the mode. It is a lane setting, and a change restarts the port as
+section 4.2 gives for a change of the interval. In RS-FEC mode the restart
+also drops the FEC lane lock of every lane front end of the port and the
+codewords in the RS-FEC decoder, and lock and alignment start again in the
+new mode. RS(544,514) and the high
 symbol error ratio indication are not built. The RS-FEC hardware is the
 build field ``fec`` (1 by default). A build without it reads FEC_CTRL as
 zero and ignores writes to it.
@@ -812,7 +826,12 @@ lane bits 66r to 66r + 65.
 
 One codeword in every MARKER_INTERVAL / 4 is a marker codeword, whose
 message begins with the alignment marker group. MARKER_INTERVAL counts PCS
-blocks as in section 4.2 and must be a multiple of 4 in this mode. The group
+blocks as in section 4.2. In this mode a port uses MARKER_INTERVAL rounded
+down to a multiple of 4, and FEC_STATUS.INTERVAL_ROUNDED reads 1 while bits
+1:0 of MARKER_INTERVAL are not zero. The port aligns only when the link's
+interval equals the port's, so a value that rounds to another interval
+leaves the port without alignment and every stamp invalid, and a value that
+rounds to the link's interval works as that interval does. The group
 holds the 64 bits that follow the sync header of the marker of each of the
 20 PCS lanes (M0 to M2, BIP3, M4 to M6 and BIP7, bit 0 first), then 5 pad
 bits. FEC lane x carries the markers of PCS lanes x, x + 4, x + 8, x + 12
@@ -859,8 +878,8 @@ restarts, and, while FEC_CTRL.BYPASS_IND is clear, when the port sees three
 uncorrectable codewords in a row, which restarts all four lanes.
 
 Marker lock names the FEC lane of each physical lane from the entry that
-matched. A lane gains marker lock on a second matching marker chunk
-MARKER_INTERVAL x 5 chunks after the first, or on its first marker when its
+matched. A lane gains marker lock on a second matching marker chunk the port's
+interval x 5 chunks after the first, or on its first marker when its
 FEC lane is one that no locked lane of the port holds and the marker arrives
 within the deskew window of the other lanes' markers of the same marker
 codeword (the fast rule of section 4.2). Four mismatches in a row at marker
@@ -935,6 +954,14 @@ place of PCS lanes, and a start is also invalid when its codeword is
 uncorrectable, when a codeword buffer parity error touched the codeword, or
 when a deskew parity error touched the chunk whose tag the stamp uses. A
 deskew parity error in a marker chunk makes the offset set invalid.
+
+Parity protects a stamp's tag while it is held in the deskew storage and,
+for the codeword buffer's rows, in the RS-FEC decoder. From the deskew
+reader on, the decoder keeps the chunk tags, lanes, depths and parity marks
+of row 0 of each codeword in flight (up to eight codewords per port) in
+registers without parity, as the tags of start records and of the stamp
+pipeline are kept in both modes. An upset of one of those register bits is
+not detected, and a stamp taken from it can be wrong while marked valid.
 
 10.7 Registers
 --------------

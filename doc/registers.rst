@@ -49,7 +49,10 @@ Registers                       Applied
 =============================== ===================================================
 LANE_LOCK                       Crosses to each lane clock by handshake and applies
                                 at the next block boundary of that lane
-MARKER_n, MARKER_INTERVAL       At the next block checked by marker lock
+MARKER_n                        At the next block checked by marker lock
+MARKER_INTERVAL                 By every port two core edges after the write,
+                                which restarts a port whose interval changes
+                                (interface specification, section 4.2)
 TRK_LOOP, TRK_SETTLE            At the next tracker update
 RATE_HI, NOMINAL_HI, RATE_LIMIT In the applied rate 32 core edges after the write
                                 (section 7.1)
@@ -148,7 +151,9 @@ Offset Name              Access Reset        Fields
                                              a lane setting (interface specification, 10.1)
 0x014  FEC_STATUS        RO     live         0 MODE (applied), 4:1 FEC lane lock of physical
                                              lane l at bit l + 1, 12:5 FEC lane of physical lane
-                                             l at bits 2l+6:2l+5, 13 ALIGNED in RS-FEC mode
+                                             l at bits 2l+6:2l+5, 13 ALIGNED in RS-FEC mode,
+                                             14 INTERVAL_ROUNDED (RS-FEC mode and
+                                             MARKER_INTERVAL bits 1:0 not zero)
 0x020  PORT_STATUS       RO     live         0 ALIGNED, 1 OFFSETS_VALID, 7:4 TRK_ACQUIRED
                                              (one per lane), 11:8 TRK_DEGRADED (one per lane)
 0x024  BLOCK_LOCK        RO     live         19:0 block lock of slot i at bit i
