@@ -144,6 +144,27 @@ Markers are removed and do not advance the descrambler. Control block types
 SFD are not delivered, so a frame runs from the destination address to the
 FCS. The FCS is delivered and checked (section 6.3).
 
+The following table gives what each block does inside and outside a frame.
+An error block is a block with an invalid sync header, a control block of a
+type not listed above, or an idle block (0x1E) whose control codes are not
+all idle. Error blocks outside frames are counted one per block in
+BLK_ERR_CNT.
+
+======================== ==================================== =======================================
+Block                    Outside a frame                      Inside a frame
+======================== ==================================== =======================================
+Data                     Error block                          Frame data
+Start (0x78)             Opens a frame                        Ends the open frame with ``err`` and
+                                                              opens a new one
+Terminate (0x87 to 0xFF) Error block                          Ends the frame with its 0 to 7 bytes
+Idle (0x1E, all idle)    Ignored                              Ends the frame with ``err``
+Ordered set (0x4B)       Ignored                              Ends the frame with ``err``
+Error block              Error block                          Ends the frame with ``err``
+======================== ==================================== =======================================
+
+A frame that ends with ``err`` before its first data byte is cancelled
+(section 6.3).
+
 4.3 Skew and faults
 -------------------
 
