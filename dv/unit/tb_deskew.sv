@@ -32,10 +32,6 @@ module tb_deskew_env
   localparam real BLOCK_RATE = 5.0 / 7.36;
   localparam real CYCLES_PER_INTERVAL = 7.36 * INTERVAL;
 
-  // entry layout of the deskew banks
-  localparam int ENTRY_PAYLOAD_BIT = HDR_W + 8;
-  localparam int ENTRY_TAG_BIT     = BLOCK_W + 3;
-
   // ==========================================================================
   // Device under test
   // ==========================================================================
@@ -96,14 +92,11 @@ module tb_deskew_env
   bit  jitter;
   bit  duplicate;
 
-  // single events: marker flag inverted, marker content hit, parity flips
+  // single events: marker flag inverted, marker content hit
   int  flag_lane    = -1;
-  int  flag_round   = -1;
+  int  flag_index   = -1;
   int  hit_lane     = -1;
   int  hit_round    = -1;
-  int  perr_lane    [2] = '{-1, -1};
-  int  perr_round   [2] = '{-1, -1};
-  int  perr_bit     [2] = '{0, 0};
 
   function automatic bit is_marker(input int index);
     return (index % INTERVAL) == 0;
@@ -126,36 +119,10 @@ module tb_deskew_env
     return tag;
   endfunction
 
-  function automatic bit make_flag(input int lane, input int index);
-    return is_marker(index) ^ (lane == flag_lane && index == flag_round);
-  endfunction
-
-  function automatic int max_delay();
-    int m = 0;
-    for (int k = 0; k < PCS_LANES; k++) begin
-      if (delay[k] > m) m = delay[k];
-    end
-    return m;
-  endfunction
-
-  function automatic int min_delay();
-    int m = delay[0];
-    for (int k = 1; k < PCS_LANES; k++) begin
-      if (delay[k] < m) m = delay[k];
-    end
-    return m;
-  endfunction
-
   // slot-to-lane map and skew profile
   task automatic setup_lanes();
-    int order [PCS_LANES];
-    for (int k = 0; k < PCS_LANES; k++) order[k] = k;
-    for (int k = PCS_LANES - 1; k > 0; k--) begin
-      int j = $urandom_range(k, 0);
-      int t = order[k];
-      order[k] = order[j];
-      order[j] = t;
-    end
+    int order [$];
+    random_order(PCS_LANES, order);
     for (int l = 0; l < LANES; l++) begin
       for (int s = 0; s < SLOTS; s++) begin
         lane_at[l][s]                 = order[l * SLOTS + s];
@@ -253,7 +220,7 @@ module tb_deskew_env
   bit          synced;
   int          expect_word;
   int          expect_round;
-  int          round_depth [PCS_LANES];
+  int          entry_depth [PCS_LANES];
   bit          prev_valid;
   bit          prev_ready;
   dsk_word_t   prev_word;
@@ -262,61 +229,19 @@ module tb_deskew_env
   int          skew_expect [PCS_LANES];
   int          cycle;
 
-  function automatic bit perr_expected(input int lane, input int index);
-    for (int i = 0; i < 2; i++) begin
-      if (perr_lane[i] == lane && perr_round[i] == index) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  task automatic fail(input string msg);
-    $fatal(1, "depth %0d cycle %0d: %s", DEPTH, cycle, msg);
-  endtask
-
   task automatic check_block(input int word, input int pos, input dsk_blk_t got, input int index);
-    int      lane = word * WORD_BLOCKS + pos;
-    block_t  blk  = make_block(lane, index);
-    tag_t    tag  = make_tag(lane, index);
-    bit      hurt = perr_expected(lane, index);
-    if (hurt && perr_bit[lane == perr_lane[0] ? 0 : 1] == ENTRY_PAYLOAD_BIT) begin
-      blk.payload[8] = ~blk.payload[8];
-    end
-    if (hurt && perr_bit[lane == perr_lane[0] ? 0 : 1] == ENTRY_TAG_BIT) begin
-      tag[3] = ~tag[3];
-    end
-    if (got.blk !== blk) begin
-      fail($sformatf("lane %0d round %0d block %h expected %h", lane, index, got.blk, blk));
-    end
-    if (got.tag !== tag) begin
-      fail($sformatf("lane %0d round %0d tag %h expected %h", lane, index, got.tag, tag));
-    end
-    if (int'(got.phys) != bank_of_lane[lane]) begin
-      fail($sformatf("lane %0d phys %0d expected %0d", lane, got.phys, bank_of_lane[lane]));
-    end
-    if (got.perr !== hurt) begin
-      fail($sformatf("lane %0d round %0d perr %b expected %b", lane, index, got.perr, hurt));
-    end
-    if (int'(got.depth) < 1 || int'(got.depth) > LIMIT) begin
-      fail($sformatf("lane %0d depth %0d out of range", lane, got.depth));
-    end
-    round_depth[lane] = int'(got.depth);
-  endtask
+    int         lane = word * WORD_BLOCKS + pos;
+    fec_chunk_t entry;
 
-  task automatic check_round_depth(input int index);
-    int shallow = round_depth[0];
-    int late    = max_delay();
-    for (int k = 1; k < PCS_LANES; k++) begin
-      if (round_depth[k] < shallow) shallow = round_depth[k];
-    end
-    for (int k = 0; k < PCS_LANES; k++) begin
-      int rel = round_depth[k] - shallow;
-      int exp = late - delay[k];
-      if (rel < exp - TOLERANCE || rel > exp + TOLERANCE) begin
-        fail($sformatf("round %0d lane %0d depth %0d relative %0d, applied skew gives %0d",
-                       index, k, round_depth[k], rel, exp));
-      end
-      if (is_marker(index)) skew_expect[k] = rel;
-    end
+    // checked in the chunk layout, whose depth field is wider
+    entry.blk   = got.blk;
+    entry.tag   = got.tag;
+    entry.phys  = got.phys;
+    entry.depth = CDEPTH_W'(got.depth);
+    entry.perr  = got.perr;
+    check_entry("lane", "round", lane, index, entry, make_block(lane, index), make_tag(lane, index),
+                bank_of_lane[lane]);
+    entry_depth[lane] = int'(got.depth);
   endtask
 
   always @(posedge clk) begin : p_check
@@ -372,7 +297,7 @@ module tb_deskew_env
         end
         if (expect_word == ROUND_WORDS - 1) begin
           if (depth_check) begin
-            check_round_depth(expect_round);
+            check_depths("lane", "round", expect_round);
           end
           if (is_marker(expect_round)) begin
             marker_rounds++;
@@ -386,16 +311,7 @@ module tb_deskew_env
         end
       end
 
-      // skew register of the last marker round
-      if (skew_check_at != 0 && cycle == skew_check_at) begin
-        for (int k = 0; k < PCS_LANES; k++) begin
-          if (int'(skew[k]) != skew_expect[k]) begin
-            fail($sformatf("skew[%0d] = %0d, marker round depths give %0d",
-                           k, skew[k], skew_expect[k]));
-          end
-        end
-        skew_check_at = 0;
-      end
+      check_skew("round");
     end
     prev_valid   = out_valid;
     prev_ready   = out_ready;
@@ -403,85 +319,15 @@ module tb_deskew_env
     prev_aligned = aligned && rst_n;
   end
 
-  // ==========================================================================
-  // Parity injection through the bank model
-  // ==========================================================================
-
-  int inject_armed = -1;
-
-  always @(posedge clk) begin : p_inject
-    int i;
-    int lane;
-    int index;
-    int addr;
-    if (inject_armed >= 0 && u_dut.g_bank[0].u_ram.we) begin
-      i     = inject_armed;
-      lane  = int'(u_dut.g_bank[0].u_ram.wdata[HDR_W+56+:8]);
-      index = int'(u_dut.g_bank[0].u_ram.wdata[HDR_W+24+:32]);
-      if (lane == perr_lane[i] && index == perr_round[i]) begin
-        addr = int'(u_dut.g_bank[0].u_ram.waddr);
-        inject_armed = -1;
-        @(negedge clk);
-        u_dut.g_bank[0].u_ram.flip_bit(addr, perr_bit[i]);
-      end
-    end
-  end
+  `include "tb_deskew_common.svh"
 
   // ==========================================================================
   // Sequence helpers
   // ==========================================================================
 
-  task automatic cycles(input int n);
-    repeat (n) @(negedge clk);
-  endtask
-
-  task automatic wait_aligned(input int limit, input string what);
-    int n = 0;
-    while (!aligned) begin
-      @(negedge clk);
-      n++;
-      if (n > limit) fail($sformatf("no alignment %s", what));
-    end
-  endtask
-
   task automatic wait_rounds(input int n);
-    int target = rounds_ok + n;
-    int guard  = 0;
-    while (rounds_ok < target) begin
-      @(negedge clk);
-      guard++;
-      if (guard > n * 40 + 200) fail("rounds stopped");
-    end
+    wait_count(rounds_ok, n, 40, "rounds");
   endtask
-
-  task automatic wait_fault(input int limit, input string what);
-    int start = fault_count;
-    int n     = 0;
-    while (fault_count == start) begin
-      @(negedge clk);
-      n++;
-      if (n > limit) fail($sformatf("no port fault %s", what));
-    end
-  endtask
-
-  // reset released mid-cycle, outputs checked in the first cycle after it
-  task automatic release_reset();
-    @(posedge clk);
-    #0.3;
-    rst_n = 1'b1;
-    @(posedge clk);
-    #0.1;
-    if (out_valid || aligned || fault) fail("output active in the first cycle after reset");
-  endtask
-
-  // next marker round not yet written by any lane
-  function automatic int next_marker();
-    int lead = next_index[0];
-    for (int k = 1; k < PCS_LANES; k++) begin
-      if (next_index[k] > lead) lead = next_index[k];
-    end
-    return (lead / INTERVAL + 1) * INTERVAL;
-  endfunction
 
   task automatic drop_lane(input int l);
     for (int s = 0; s < SLOTS; s++) begin
@@ -554,7 +400,7 @@ module tb_deskew_env
     // marker content hit by a line error, flags still agree
     k = lane_at[2][3];
     hit_lane  = k;
-    hit_round = next_marker();
+    hit_round = next_marker(INTERVAL);
     p = hit_round;
     while (expect_round <= p) cycles(1);
     wait_rounds(4);
@@ -562,22 +408,13 @@ module tb_deskew_env
     $display("depth %0d: marker content of lane %0d round %0d corrupted, no fault", DEPTH, k, p);
 
     // parity errors in a payload bit and in a parity bit
-    for (int i = 0; i < 2; i++) begin
-      perr_lane[i]  = lane_at[0][i * 2];
-      perr_round[i] = expect_round + DEPTH + 6 + i;
-      perr_bit[i]   = (i == 0) ? ENTRY_PAYLOAD_BIT : ENTRY_TAG_BIT;
-      inject_armed  = i;
-      while (inject_armed >= 0) cycles(1);
-    end
-    while (expect_round <= perr_round[1]) cycles(1);
-    cycles(4);
-    if (perr_count != 2) fail($sformatf("%0d parity pulses for 2 injected errors", perr_count));
+    inject_parity(expect_round, lane_at[0][0], lane_at[0][2], DEPTH + 6, 1);
     $display("depth %0d: parity errors marked", DEPTH);
 
     // marker flag missing on one lane
     expect_fault = 1'b1;
     flag_lane    = lane_at[3][1];
-    flag_round   = next_marker();
+    flag_index   = next_marker(INTERVAL);
     wait_fault((INTERVAL + 2 * DEPTH + 30) * 8, "on disagreeing marker flags");
     if (aligned) fail("still aligned after a marker flag fault");
     cycles(2);
@@ -585,12 +422,12 @@ module tb_deskew_env
     wait_aligned(2 * INTERVAL_CYCLES, "after a marker flag fault");
     expect_fault = 1'b0;
     wait_rounds(8);
-    if (first_round != flag_round + INTERVAL) fail("realigned on an unexpected round");
+    if (first_round != flag_index + INTERVAL) fail("realigned on an unexpected round");
 
     // flag on a block that is no marker
     expect_fault = 1'b1;
     flag_lane    = lane_at[1][4];
-    flag_round   = next_marker() + 17;
+    flag_index   = next_marker(INTERVAL) + 17;
     wait_fault((INTERVAL + 2 * DEPTH + 30) * 8, "on a flag outside the marker position");
     wait_aligned(2 * INTERVAL_CYCLES, "after a second marker flag fault");
     expect_fault = 1'b0;

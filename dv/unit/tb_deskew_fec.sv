@@ -36,10 +36,6 @@ module tb_deskew_fec_env
   localparam real CHUNK_RATE = 1.0 / 1.472;
   localparam int  MARK_CYCLES = int'(1.472 * MARK_CHUNKS);
 
-  // entry layout of the deskew banks
-  localparam int ENTRY_PAYLOAD_BIT = HDR_W + 8;
-  localparam int ENTRY_TAG_BIT     = BLOCK_W + 3;
-
   // ==========================================================================
   // Device under test
   // ==========================================================================
@@ -101,12 +97,9 @@ module tb_deskew_fec_env
   bit  jitter;
   bit  duplicate;
 
-  // single events: marker flag inverted, parity flips
+  // single event: marker flag inverted
   int  flag_lane    = -1;
   int  flag_index   = -1;
-  int  perr_lane    [2] = '{-1, -1};
-  int  perr_index   [2] = '{-1, -1};
-  int  perr_bit     [2] = '{0, 0};
 
   function automatic bit is_marker(input int index);
     return (index % MARK_CHUNKS) == 0;
@@ -130,36 +123,10 @@ module tb_deskew_fec_env
     return tag;
   endfunction
 
-  function automatic bit make_flag(input int lane, input int index);
-    return is_marker(index) ^ (lane == flag_lane && index == flag_index);
-  endfunction
-
-  function automatic int max_delay();
-    int m = 0;
-    for (int x = 0; x < FEC_LANES; x++) begin
-      if (delay[x] > m) m = delay[x];
-    end
-    return m;
-  endfunction
-
-  function automatic int min_delay();
-    int m = delay[0];
-    for (int x = 1; x < FEC_LANES; x++) begin
-      if (delay[x] < m) m = delay[x];
-    end
-    return m;
-  endfunction
-
   // FEC lane assignment and skew profile
   task automatic setup_lanes();
-    int order [FEC_LANES];
-    for (int x = 0; x < FEC_LANES; x++) order[x] = x;
-    for (int x = FEC_LANES - 1; x > 0; x--) begin
-      int j = $urandom_range(x, 0);
-      int t = order[x];
-      order[x] = order[j];
-      order[j] = t;
-    end
+    int order [$];
+    random_order(FEC_LANES, order);
     for (int l = 0; l < LANES; l++) begin
       fec_at[l]              = order[l];
       bank_of_fec[order[l]]  = l;
@@ -244,79 +211,21 @@ module tb_deskew_fec_env
   int     first_index;
   bit     synced;
   int     expect_index;
-  int     row_depth [FEC_LANES];
+  int     entry_depth [FEC_LANES];
   bit     prev_aligned;
   int     mode_low;
   int     skew_check_at;
   int     skew_expect [FEC_LANES];
-  int     worst_error;
   int     cycle;
 
-  function automatic bit perr_expected(input int lane, input int index);
-    for (int i = 0; i < 2; i++) begin
-      if (perr_lane[i] == lane && perr_index[i] == index) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic int perr_which(input int lane, input int index);
-    for (int i = 0; i < 2; i++) begin
-      if (perr_lane[i] == lane && perr_index[i] == index) return i;
-    end
-    return -1;
-  endfunction
-
-  task automatic fail(input string msg);
-    $fatal(1, "ERROR: depth %0d cycle %0d: %s", DEPTH, cycle, msg);
-  endtask
-
   task automatic check_chunk(input int x, input fec_chunk_t got, input int index);
-    block_t blk  = make_chunk(x, index);
-    tag_t   tag  = make_tag(x, index);
-    int     i    = perr_which(x, index);
-    bit     hurt = (i >= 0);
-    if (hurt && perr_bit[i] == ENTRY_PAYLOAD_BIT) blk.payload[8] = ~blk.payload[8];
-    if (hurt && perr_bit[i] == ENTRY_TAG_BIT) tag[3] = ~tag[3];
-    if (got.blk !== blk) begin
-      fail($sformatf("FEC lane %0d chunk %0d is %h, expected %h", x, index, got.blk, blk));
-    end
-    if (got.tag !== tag) begin
-      fail($sformatf("FEC lane %0d chunk %0d tag %h, expected %h", x, index, got.tag, tag));
-    end
-    if (int'(got.phys) != bank_of_fec[x]) begin
-      fail($sformatf("FEC lane %0d phys %0d, expected %0d", x, got.phys, bank_of_fec[x]));
-    end
-    if (got.perr !== hurt) begin
-      fail($sformatf("FEC lane %0d chunk %0d perr %b, expected %b", x, index, got.perr, hurt));
-    end
-    if (int'(got.depth) < 1 || int'(got.depth) > LIMIT) begin
-      fail($sformatf("FEC lane %0d depth %0d out of range", x, got.depth));
-    end
-    row_depth[x] = int'(got.depth);
-  endtask
-
-  task automatic check_row_depth(input int index);
-    int shallow = row_depth[0];
-    int late    = max_delay();
-    for (int x = 1; x < FEC_LANES; x++) begin
-      if (row_depth[x] < shallow) shallow = row_depth[x];
-    end
-    for (int x = 0; x < FEC_LANES; x++) begin
-      int rel = row_depth[x] - shallow;
-      int exp = late - delay[x];
-      if (rel - exp > worst_error) worst_error = rel - exp;
-      if (exp - rel > worst_error) worst_error = exp - rel;
-      if (rel < exp - TOLERANCE || rel > exp + TOLERANCE) begin
-        fail($sformatf("chunk %0d FEC lane %0d depth %0d relative %0d, applied skew gives %0d",
-                       index, x, row_depth[x], rel, exp));
-      end
-      if (is_marker(index)) skew_expect[x] = (rel > 255) ? 255 : rel;
-    end
+    check_entry("FEC lane", "chunk", x, index, got, make_chunk(x, index), make_tag(x, index),
+                bank_of_fec[x]);
+    entry_depth[x] = int'(got.depth);
   endtask
 
   always @(posedge clk) begin : p_check
     int first;
-    int skew_want;
     cycle++;
     if (!rst_n) begin
       if (row_valid || out_valid || aligned || fault) fail("output active in reset");
@@ -354,7 +263,7 @@ module tb_deskew_fec_env
         for (int x = 0; x < FEC_LANES; x++) begin
           check_chunk(x, row.chunk[x], expect_index);
         end
-        if (depth_check) check_row_depth(expect_index);
+        if (depth_check) check_depths("FEC lane", "chunk", expect_index);
         if (is_marker(expect_index)) begin
           marker_cws++;
           skew_check_at = depth_check ? cycle + 8 : 0;
@@ -363,91 +272,20 @@ module tb_deskew_fec_env
         expect_index++;
       end
 
-      // skew register of the last marker codeword
-      if (skew_check_at != 0 && cycle == skew_check_at) begin
-        for (int k = 0; k < PCS_LANES; k++) begin
-          skew_want = (k < FEC_LANES) ? skew_expect[k] : 0;
-          if (int'(skew[k]) != skew_want) begin
-            fail($sformatf("skew[%0d] = %0d, marker codeword depths give %0d (%0d %0d %0d %0d)", k,
-                           skew[k], skew_want, skew_expect[0], skew_expect[1], skew_expect[2],
-                           skew_expect[3]));
-          end
-        end
-        skew_check_at = 0;
-      end
+      check_skew("codeword");
     end
     prev_aligned = aligned && rst_n;
   end
 
-  // ==========================================================================
-  // Parity injection through the bank model
-  // ==========================================================================
-
-  int inject_armed = -1;
-
-  always @(posedge clk) begin : p_inject
-    int i;
-    int lane;
-    int index;
-    int addr;
-    if (inject_armed >= 0 && u_dut.g_bank[0].u_ram.we) begin
-      i     = inject_armed;
-      lane  = int'(u_dut.g_bank[0].u_ram.wdata[HDR_W+56+:8]);
-      index = int'(u_dut.g_bank[0].u_ram.wdata[HDR_W+24+:32]);
-      if (lane == perr_lane[i] && index == perr_index[i]) begin
-        addr = int'(u_dut.g_bank[0].u_ram.waddr);
-        inject_armed = -1;
-        @(negedge clk);
-        u_dut.g_bank[0].u_ram.flip_bit(addr, perr_bit[i]);
-      end
-    end
-  end
+  `include "tb_deskew_common.svh"
 
   // ==========================================================================
   // Sequence helpers
   // ==========================================================================
 
-  task automatic cycles(input int n);
-    repeat (n) @(negedge clk);
-  endtask
-
-  task automatic wait_aligned(input int limit, input string what);
-    int n = 0;
-    while (!aligned) begin
-      @(negedge clk);
-      n++;
-      if (n > limit) fail($sformatf("no alignment %s", what));
-    end
-  endtask
-
   task automatic wait_rows(input int n);
-    int target = rows_ok + n;
-    int guard  = 0;
-    while (rows_ok < target) begin
-      @(negedge clk);
-      guard++;
-      if (guard > n * 4 + 200) fail("rows stopped");
-    end
+    wait_count(rows_ok, n, 4, "rows");
   endtask
-
-  task automatic wait_fault(input int limit, input string what);
-    int start = fault_count;
-    int n     = 0;
-    while (fault_count == start) begin
-      @(negedge clk);
-      n++;
-      if (n > limit) fail($sformatf("no port fault %s", what));
-    end
-  endtask
-
-  // next marker chunk index not yet sent on any lane
-  function automatic int next_marker();
-    int lead = next_index[0];
-    for (int x = 1; x < FEC_LANES; x++) begin
-      if (next_index[x] > lead) lead = next_index[x];
-    end
-    return (lead / MARK_CHUNKS + 1) * MARK_CHUNKS;
-  endfunction
 
   // lanes lock in a random order, each after 0 to 2 of its own markers
   task automatic lock_all_random();
@@ -518,12 +356,7 @@ module tb_deskew_fec_env
 
     // out of reset in PCS mode, with chunks arriving and no lock
     cycles(20);
-    @(posedge clk);
-    #0.3;
-    rst_n = 1'b1;
-    @(posedge clk);
-    #0.1;
-    if (row_valid || aligned || fault) fail("output active in the first cycle after reset");
+    release_reset();
     cycles(MARK_CYCLES / 2);
     if (aligned) fail("aligned in PCS mode on FEC lanes");
 
@@ -544,22 +377,13 @@ module tb_deskew_fec_env
              max_delay() - min_delay());
 
     // parity errors in a payload bit and in a tag bit
-    for (int i = 0; i < 2; i++) begin
-      perr_lane[i]  = fec_at[0];
-      perr_index[i] = expect_index + SPAN + 30 + 7 * i;
-      perr_bit[i]   = (i == 0) ? ENTRY_PAYLOAD_BIT : ENTRY_TAG_BIT;
-      inject_armed  = i;
-      while (inject_armed >= 0) cycles(1);
-    end
-    while (expect_index <= perr_index[1]) cycles(1);
-    cycles(4);
-    if (perr_count != 2) fail($sformatf("%0d parity pulses for 2 injected errors", perr_count));
+    inject_parity(expect_index, fec_at[0], fec_at[0], SPAN + 30, 7);
     $display("depth %0d: parity errors marked on their chunks", DEPTH);
 
     // marker flag missing on one lane
     expect_fault = 1'b1;
     flag_lane    = fec_at[3];
-    flag_index   = next_marker();
+    flag_index   = next_marker(MARK_CHUNKS);
     wait_fault(2 * MARK_CYCLES, "on a missing marker flag");
     if (aligned) fail("still aligned after a marker flag fault");
     cycles(2);
@@ -572,20 +396,20 @@ module tb_deskew_fec_env
     // marker flag on a chunk that is no marker
     expect_fault = 1'b1;
     flag_lane    = fec_at[2];
-    flag_index   = next_marker() + 2 * CW_CHUNKS + 7;
+    flag_index   = next_marker(MARK_CHUNKS) + 2 * CW_CHUNKS + 7;
     wait_fault(2 * MARK_CYCLES, "on a flag outside the marker chunk");
     wait_aligned(2 * MARK_CYCLES, "after a second marker flag fault");
     expect_fault = 1'b0;
     wait_rows(CW_CHUNKS);
     flag_lane    = fec_at[1];
-    flag_index   = next_marker() + 5;
+    flag_index   = next_marker(MARK_CHUNKS) + 5;
     expect_fault = 1'b1;
     wait_fault(2 * MARK_CYCLES, "on a flag in row 5 of a marker codeword");
     wait_aligned(2 * MARK_CYCLES, "after a third marker flag fault");
     expect_fault = 1'b0;
     wait_rows(CW_CHUNKS);
     flag_lane    = fec_at[0];
-    flag_index   = next_marker() + 3 * CW_CHUNKS;
+    flag_index   = next_marker(MARK_CHUNKS) + 3 * CW_CHUNKS;
     expect_fault = 1'b1;
     wait_fault(2 * MARK_CYCLES, "on a flag in row 0 of a codeword without markers");
     wait_aligned(2 * MARK_CYCLES, "after a fourth marker flag fault");
