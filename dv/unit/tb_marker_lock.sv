@@ -176,13 +176,7 @@ module tb_marker_lock;
   int unsigned relock_count = 0;
   int unsigned early_count = 0;
 
-  task automatic fail(input string msg);
-    $display("ERROR: %0t %s", $time, msg);
-    errors++;
-    if (errors > 10) begin
-      $fatal(1, "too many errors");
-    end
-  endtask
+  `include "tb_marker_lock_common.svh"
 
   task automatic expect_restart();
     for (int l = 0; l < LANES; l++) begin
@@ -209,17 +203,14 @@ module tb_marker_lock;
     bit          exp_seen_pulse;
     bit          exp_mismatch;
     bit          locked_before;
+    bit          found;
 
-    if (sent_q[l].size() == 0) begin
-      fail($sformatf("lane %0d: output without input", l));
+    pop_sent(l, "block", e, found);
+    if (!found) begin
       return;
     end
-    e = sent_q[l].pop_front();
     s = e.slot;
     k = lane_of[l][s];
-    if ((out_blk[l].slot != e.slot) || (out_blk[l].tag != e.tag) || (out_blk[l].blk != e.blk)) begin
-      fail($sformatf("lane %0d: block out of order", l));
-    end
 
     // A locked slot takes the interval-th block after its last marker as the
     // marker position. A data block there, or its own marker elsewhere, is a
@@ -408,13 +399,7 @@ module tb_marker_lock;
           b.blk = filler_block();
         end
         block_num[k]++;
-        if (!lane_down[l]) begin
-          in_valid[l] = 1'b1;
-          in_blk[l]   = b;
-          if (rst_n) begin
-            sent_q[l].push_back(b);
-          end
-        end
+        drive_block(l, b);
       end
     end
     for (int l = 0; l < LANES; l++) begin
@@ -477,7 +462,6 @@ module tb_marker_lock;
     end
   endtask
 
-  int unsigned seed;
   int unsigned loss_block;
   int unsigned fault_lane;
   int unsigned latest;
@@ -485,14 +469,11 @@ module tb_marker_lock;
 
   initial begin
     rst_n = 1'b0;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    read_seed();
 
     // distinct table values and a random slot map
+    make_table();
     for (int k = 0; k < PCS_LANES; k++) begin
-      table_m[k]      = MARKER_W'({k[4:0], 19'($urandom)});
       perm[k]         = k;
       block_num[k]    = 0;
       corrupt_left[k] = 0;
@@ -663,11 +644,7 @@ module tb_marker_lock;
 
     $display("mismatches %0d, markers seen %0d, fast relocks %0d, %0d of them early",
              mismatch_count, seen_count, relock_count, early_count);
-    if (errors != 0) begin
-      $fatal(1, "%0d errors", errors);
-    end
-    $display("TEST PASSED");
-    $finish;
+    end_test();
   end
 
 endmodule

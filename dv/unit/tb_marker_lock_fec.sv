@@ -152,13 +152,7 @@ module tb_marker_lock_fec;
   logic        [PCS_LANES-1:0] held_seen2;
   bit                          round_open_last = 0;
 
-  task automatic fail(input string msg);
-    $display("ERROR: %0t %s", $time, msg);
-    errors++;
-    if (errors > 10) begin
-      $fatal(1, "too many errors");
-    end
-  endtask
+  `include "tb_marker_lock_common.svh"
 
   task automatic model_clear(input int l);
     m_locked[l] = 0;
@@ -177,14 +171,11 @@ module tb_marker_lock_fec;
     bit        exp_seen;
     bit        exp_mismatch;
     bit        exp_drop;
+    bit        found;
 
-    if (sent_q[l].size() == 0) begin
-      fail($sformatf("lane %0d: output without input", l));
+    pop_sent(l, "chunk", e, found);
+    if (!found) begin
       return;
-    end
-    e = sent_q[l].pop_front();
-    if ((out_blk[l].slot != e.slot) || (out_blk[l].tag != e.tag) || (out_blk[l].blk != e.blk)) begin
-      fail($sformatf("lane %0d: chunk out of order", l));
     end
 
     hit            = chunk_entry(e.blk);
@@ -366,13 +357,7 @@ module tb_marker_lock_fec;
           b.blk = random_chunk();
         end
         chunk_num[l]++;
-        if (!lane_down[l]) begin
-          in_valid[l] = 1'b1;
-          in_blk[l]   = b;
-          if (rst_n) begin
-            sent_q[l].push_back(b);
-          end
-        end
+        drive_block(l, b);
       end
     end
     for (int l = 0; l < LANES; l++) begin
@@ -458,22 +443,16 @@ module tb_marker_lock_fec;
     end
   endtask
 
-  int unsigned seed;
   int unsigned latest;
   int unsigned leading;
   int          names   [FEC_LANES];
 
   initial begin
     rst_n = 1'b0;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    read_seed();
 
     // distinct table values, entries 0 to 3 carry the FEC lanes
-    for (int k = 0; k < PCS_LANES; k++) begin
-      table_m[k] = MARKER_W'({k[4:0], 19'($urandom)});
-    end
+    make_table();
     for (int l = 0; l < LANES; l++) begin
       chunk_num[l]    = 0;
       corrupt_left[l] = 0;
@@ -602,11 +581,7 @@ module tb_marker_lock_fec;
     $display("mismatches %0d, markers seen %0d, drops %0d, fast relocks %0d, early %0d",
              mismatch_count, seen_count, drop_count, fast_count, early_count);
     $display("locks per FEC lane name %0d %0d %0d %0d", names[0], names[1], names[2], names[3]);
-    if (errors != 0) begin
-      $fatal(1, "%0d errors", errors);
-    end
-    $display("TEST PASSED");
-    $finish;
+    end_test();
   end
 
 endmodule
