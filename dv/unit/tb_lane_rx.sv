@@ -30,19 +30,6 @@ module tb;
   // xorshift64*, so both simulators see the same stimulus for one seed
   longint unsigned rng_q;
 
-  function automatic longint unsigned rand64();
-    rng_q ^= rng_q >> 12;
-    rng_q ^= rng_q << 25;
-    rng_q ^= rng_q >> 27;
-    return rng_q * 64'h2545_f491_4f6c_dd1d;
-  endfunction
-
-  function automatic int unsigned rand_below(input int unsigned n);
-    longint unsigned r;
-    r = rand64() >> 33;
-    return int'(r % longint'(n));
-  endfunction
-
   // ==========================================================================
   // Clocks and resets
   // ==========================================================================
@@ -119,19 +106,7 @@ module tb;
   // Failure and counters
   // ==========================================================================
 
-  task automatic fail(input string msg);
-    $display("%0t ERROR: %s", $realtime, msg);
-    $fatal(1, "test failed");
-  endtask
-
-  int core_cycles = 0;
-
-  always @(posedge clk) begin
-    core_cycles++;
-    if (core_cycles > WATCHDOG) begin
-      fail("watchdog expired");
-    end
-  end
+  `include "tb_lane_rx_common.svh"
 
   // ==========================================================================
   // Transmit generator
@@ -245,15 +220,6 @@ module tb;
   logic reset_pulse = 1'b0;
   int   last_count = 0;
   int   reset_edges = 0;
-
-  function automatic int gray_to_int(input logic [CYCLE_W-1:0] g);
-    logic [CYCLE_W-1:0] b;
-    b[CYCLE_W-1] = g[CYCLE_W-1];
-    for (int i = CYCLE_W - 2; i >= 0; i--) begin
-      b[i] = b[i+1] ^ g[i];
-    end
-    return int'(b);
-  endfunction
 
   initial begin
     logic [SER_W-1:0] word;
@@ -511,16 +477,6 @@ module tb;
   // Test steps
   // ==========================================================================
 
-  task automatic core_cycles_wait(input int n);
-    repeat (n) @(posedge clk);
-    #(0.1);
-  endtask
-
-  task automatic lane_cycles_wait(input int n);
-    repeat (n) @(posedge lane_clk);
-    #(0.2);
-  endtask
-
   task automatic wait_all_locked(input string step);
     int t;
     t = 0;
@@ -711,24 +667,9 @@ module tb;
   initial begin
     lane_cfg = LANE_CFG_DEFAULT;
 
-    // assert both resets with an edge, so a random start state is cleared
+    // both resets with an edge, released at random points
     #(0.001);
-    rst_n      = 1'b0;
-    lane_rst_n = 1'b0;
-    #(1.0);
-
-    // release both resets at random points
-    fork
-      begin
-        lane_cycles_wait(3 + rand_below(20));
-        #(lane_period * 0.37);
-        lane_rst_n = 1'b1;
-      end
-      begin
-        core_cycles_wait(5 + rand_below(30));
-        rst_n = 1'b1;
-      end
-    join
+    cycle_resets(lane_period * 0.37);
 
     // first core cycle after reset: nothing out, and a settings write
     @(posedge clk);

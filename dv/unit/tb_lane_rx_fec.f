@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/mtsu_pkg.sv
 rtl/mtsu_sync.sv
 rtl/mtsu_rst_sync.sv

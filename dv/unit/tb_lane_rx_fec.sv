@@ -33,19 +33,6 @@ module tb_lane_rx_fec;
   // xorshift64*, so both simulators see the same stimulus for one seed
   longint unsigned rng_q;
 
-  function automatic longint unsigned rand64();
-    rng_q ^= rng_q >> 12;
-    rng_q ^= rng_q << 25;
-    rng_q ^= rng_q >> 27;
-    return rng_q * 64'h2545_f491_4f6c_dd1d;
-  endfunction
-
-  function automatic int unsigned rand_below(input int unsigned n);
-    longint unsigned r;
-    r = rand64() >> 33;
-    return int'(r % longint'(n));
-  endfunction
-
   longint unsigned pool_q;
   int              pool_left = 0;
 
@@ -145,19 +132,7 @@ module tb_lane_rx_fec;
   // Failure and counters
   // ==========================================================================
 
-  task automatic fail(input string msg);
-    $display("%0t ERROR: %s", $realtime, msg);
-    $fatal(1, "test failed");
-  endtask
-
-  int core_cycles = 0;
-
-  always @(posedge clk) begin
-    core_cycles++;
-    if (core_cycles > WATCHDOG) begin
-      fail("watchdog expired");
-    end
-  end
+  `include "tb_lane_rx_common.svh"
 
   // ==========================================================================
   // FEC lane generator
@@ -255,15 +230,6 @@ module tb_lane_rx_fec;
   logic drove_valid = 1'b0;
   longint drove_base = -1;
   longint word_base[CYCLES];
-
-  function automatic int gray_to_int(input logic [CYCLE_W-1:0] g);
-    logic [CYCLE_W-1:0] b;
-    b[CYCLE_W-1] = g[CYCLE_W-1];
-    for (int i = CYCLE_W - 2; i >= 0; i--) begin
-      b[i] = b[i+1] ^ g[i];
-    end
-    return int'(b);
-  endfunction
 
   initial begin
     logic [SER_W-1:0] word;
@@ -412,16 +378,6 @@ module tb_lane_rx_fec;
   // ==========================================================================
   // Test steps
   // ==========================================================================
-
-  task automatic core_cycles_wait(input int n);
-    repeat (n) @(posedge clk);
-    #(0.1);
-  endtask
-
-  task automatic lane_cycles_wait(input int n);
-    repeat (n) @(posedge lane_clk);
-    #(0.2);
-  endtask
 
   // wait until the stream is well inside a marker interval
   task automatic mid_interval();
@@ -590,20 +546,8 @@ module tb_lane_rx_fec;
     end
     fec_lane   = rand_below(FEC_LANES);
 
-    // assert both resets with an edge, so a random start state is cleared
-    rst_n      = 1'b0;
-    lane_rst_n = 1'b0;
-    #(1.0);
-    fork
-      begin
-        lane_cycles_wait(3 + rand_below(20));
-        lane_rst_n = 1'b1;
-      end
-      begin
-        core_cycles_wait(5 + rand_below(30));
-        rst_n = 1'b1;
-      end
-    join
+    // both resets with an edge, released at random points
+    cycle_resets(0.0);
     drive_valid = 1'b1;
 
     // ------------------------------------------------------------------------
