@@ -286,7 +286,6 @@ module tb_fec_back;
   // Stimulus
   // ==========================================================================
 
-  int seed;
   int stall_phase;
   bit stall_spans;
   int cw_count;
@@ -450,9 +449,10 @@ module tb_fec_back;
     end
   endtask
 
+  `include "tb_fec_dec_common.svh"
+
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    read_seed();
     build_generator();
     errors           = 0;
     words_seen       = 0;
@@ -467,12 +467,7 @@ module tb_fec_back;
     gap_pct          = 0;
     stall_phase      = 0;
     stall_spans      = 1'b0;
-    rst_n            = 1'b0;
-    clear            = 1'b0;
-    fec_cfg          = '0;
-    fec_cfg.enable   = 1'b1;
-    row_valid        = 1'b0;
-    row              = '0;
+    reset_inputs();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -588,12 +583,7 @@ module tb_fec_back;
     end
     $display("codewords %0d blocks %0d results %0d restarts %0d parity %0d", cw_count, words_seen,
              evts_seen, restarts_seen, perrs_seen);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("ERROR: %0d errors", errors);
-    end
-    $finish;
+    end_test();
   end
 
   initial begin

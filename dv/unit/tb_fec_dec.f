@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/mtsu_pkg.sv
 rtl/models/mtsu_regfile_model.sv
 rtl/models/fakeregfile_32x46.sv

@@ -959,6 +959,8 @@ module tb;
   // Sequence
   // ==========================================================================
 
+  `include "tb_fec_dec_common.svh"
+
   task automatic summary();
     $display("codewords sent: %0d clean, %0d corrected, %0d uncorrectable, %0d markers",
              sent_by_outcome[RS_CLEAN], sent_by_outcome[RS_CORRECTED],
@@ -974,23 +976,15 @@ module tb;
   endtask
 
   initial begin
-    int seed;
     int count;
 
-    seed = 1;
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+    read_seed();
     case_name = "main";
     void'($value$plusargs("case=%s", case_name));
     count = 10000;
     void'($value$plusargs("codewords=%d", count));
 
-    rst_n        = 1'b0;
-    clear        = 1'b0;
-    fec_cfg      = '0;
-    fec_cfg.enable = 1'b1;
-    row_valid    = 1'b0;
-    row          = '0;
+    reset_inputs();
     ready_random = 1'b0;
     parity_armed = 1'b0;
     phase        = "reset";
@@ -1032,12 +1026,7 @@ module tb;
       fail("nothing checked");
     end
     summary();
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("ERROR: %0d errors", errors);
-    end
-    $finish;
+    end_test();
   end
 
 endmodule
