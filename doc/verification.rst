@@ -152,6 +152,33 @@ PCS lane in slot n mod 5. Bit j of word c of that lane crosses the PMA at
 the lane's edge time t(c) plus j unit intervals (section 1.1), which is
 phase(l) + (64c + j) x period / 64 when the clock carries no noise.
 
+A test can turn on a control mix for each port. The generator then fills
+the gaps with control blocks in place of idles and ends half of its frames
+early with a control block in place of a data block. The accepted mix uses
+the types that the Melfi-TSU Interface Specification decodes (section 4.2).
+Its gaps hold idle blocks, error blocks (0x1E with eight /E/ codes or with
+one), local and remote fault sequence ordered sets (0x4B with 0x01 or 0x02
+in its third data byte) and terminate blocks of every length, and its
+frames are cut by idle, error, fault and start blocks. The undecoded mix
+sends types 0x2D, 0x33, 0x55 and 0x66 with random content, in gaps among
+idles and in place of data. The cut kinds are taken in turn, and each is
+aimed in turn at position 0 to 3 of its four-block word with only data
+blocks ahead of it, so that it is the first control block of the word and
+of its transcoded block in RS-FEC mode. One cut in eight comes directly
+after the start. A gap is sometimes filled with one kind throughout, and
+one gap in twelve holds twelve fault ordered sets. Streams without the mix
+are unchanged by it.
+
+The model predicts the outcome as follows. A frame ended by any block other
+than a terminate carries ``err`` and the bytes ahead of that block, or is
+cancelled when no data byte came, and a start that ends a frame opens the
+next one. Error blocks, undecoded types and terminate blocks outside frames
+are error blocks outside frames, each counted once in BLK_ERR_CNT. Idle
+blocks and ordered sets outside frames change nothing. The specification
+does not name the undecoded types or a terminate outside a frame as error
+blocks, so this part of the prediction is the model's reading of section
+4.2.
+
 2.2 Injected faults
 -------------------
 
@@ -909,20 +936,27 @@ block after them, because the descrambler carries a bad bit that far. The
 test then sorts those frames by where the codeword meets them.
 
 ``mtsu_model_fec_check.c`` runs the model in RS-FEC mode without the
-design. It locks on the marker of each physical lane, regroups the
-symbols, decodes each codeword, reverses the transcoding with its own x^58
-descrambler, and compares every block with the model's scrambled stream
-and every frame's bytes and wire time with the model's records. Its third
+design. It locks on the marker of each physical lane, regroups the symbols,
+decodes each codeword, reverses the transcoding with its own x^58
+descrambler, and compares every block with the model's scrambled stream and
+every frame's bytes and wire time with the model's records. Its third
 argument adds no errors (0), 1 to 7 symbol errors in 60 % of the codewords
 (1), 8 to 16 in 10 % (2), or one directed case of each kind (3), or starts
 the port in PCS mode and changes it to RS-FEC mode after 3,000 lane words
-(4). A fourth argument gives the largest skew in blocks (64 unless given).
-The check passed for seeds 1 to 6 in all five cases at +80 and -100 ppm,
-and for seeds 7 and 8 in cases 0, 1 and 4 with skew up to 133 blocks. A
-clean run of 24,000 lane words per lane compares about 91,600 blocks and
-2,100 frames. Its decoder counts equal the model's prediction over the
-codewords it captures, and 8 to 16 random symbol errors never decoded to
-another message in these runs.
+(4), or sends the control mix of both kinds from lane word 1,000 to 12,000
+(5). In case 5 it also runs its own receive decode over every block and
+compares the error blocks outside frames, the cancelled frames and the
+frames ended with ``err`` with the model's counts, and every cut frame's
+bytes, flags and wire time with its record. A fourth argument gives the
+largest skew in blocks (64 unless given). The check passed for seeds 1 to 6
+in cases 0 to 4 at +80 and -100 ppm, and for seeds 7 and 8 in cases 0, 1
+and 4 with skew up to 133 blocks. Case 5 passed for seeds 1 to 6 at +100
+ppm, seed 7 at -100 ppm with skew up to 133 blocks and seed 8 at +80 ppm,
+with 1,035 to 1,142 error blocks outside frames and 681 to 784 frames ended
+with ``err`` per run. A clean run of 24,000 lane words per lane compares
+about 91,600 blocks and 2,100 frames. Its decoder counts equal the model's
+prediction over the codewords it captures, and 8 to 16 random symbol errors
+never decoded to another message in these runs.
 
 The following table lists the RS-FEC tests. Each sets FEC_CTRL through the
 register port after the port is enabled and waits for PORT_STATUS.ALIGNED,

@@ -61,6 +61,8 @@ typedef struct {
   int       fails_cut;
   long long first_block;
   long long last_block;
+  int       cut_bytes;
+  int       end_kind;
 } frame_t;
 
 typedef struct {
@@ -85,6 +87,21 @@ typedef struct {
   int latency;
   int asym;
 } offsets_t;
+
+/* control block mix of the frame generator */
+typedef struct {
+  int       mode;
+  int       stopping;
+  int       cut_blocks;
+  int       cut_kind;
+  int       cut_turn;
+  int       gap_kind;
+  long long error_word;
+  int       counts[MTSU_CTRL_COUNTS];
+  int       first[MTSU_CTRL_KINDS][4];
+  int       any[MTSU_CTRL_KINDS][4];
+  int       outside[MTSU_CTRL_KINDS];
+} control_mix_t;
 
 /* skew that times one PCS lane's positions from a marker round on */
 typedef struct {
@@ -155,6 +172,8 @@ typedef struct {
   /* stamp settings */
   offsets_t offsets[MAX_OFFSETS];
   int       offset_count;
+
+  control_mix_t mix;
 } port_t;
 
 typedef struct {
@@ -841,6 +860,8 @@ static void frame_new(port_t *p, int len, long long round, int lane, int options
   f->fails_cut = mtsu_fcs_fails(f->data, len < CUT_BYTES ? len : CUT_BYTES);
   f->first_block = p->block_now;
   f->last_block = -1;
+  f->cut_bytes = CUT_BYTES;
+  f->end_kind = -1;
   f->round = round;
   f->lane = lane;
   f->wire = round_time(p, round) + lane * MTSU_MODEL_AGG_NS;
@@ -883,9 +904,274 @@ static void loss_add(port_t *p, int phys, long long first, long long words)
   }
 }
 
+/* ==========================================================================
+ * Control block mix
+ * ========================================================================== */
+
+#define BT_ORDERED    0x4Bu
+#define LONG_GAP      12
+
+static const uint8_t undecoded_type[4] = {0x2D, 0x33, 0x55, 0x66};
+
+static const int cut_accepted[] = {
+  MTSU_CTRL_IDLE, MTSU_CTRL_ERROR, MTSU_CTRL_LOCAL_FAULT, MTSU_CTRL_REMOTE_FAULT, MTSU_CTRL_START
+};
+
+static const int cut_undecoded[] = {
+  MTSU_CTRL_TYPE_2D, MTSU_CTRL_TYPE_33, MTSU_CTRL_TYPE_55, MTSU_CTRL_TYPE_66
+};
+
+static block_t control_block(port_t *p, int kind)
+{
+  block_t b;
+  int bytes;
+  int i;
+
+  b.hdr = HDR_CTRL;
+  switch (kind) {
+  case MTSU_CTRL_IDLE:
+    return idle_block();
+  case MTSU_CTRL_ERROR:
+    if (rng_range(&p->rng, 0, 1) == 0) {
+      return error_block();
+    }
+    b.payload = BT_IDLE | ((uint64_t)CTRL_ERROR << (8 + 7 * rng_range(&p->rng, 0, 7)));
+    return b;
+  case MTSU_CTRL_LOCAL_FAULT:
+  case MTSU_CTRL_REMOTE_FAULT:
+    /* sequence ordered set, O code 0, fault code in the third data byte */
+    b.payload = BT_ORDERED | ((uint64_t)(kind == MTSU_CTRL_LOCAL_FAULT ? 1 : 2) << 24);
+    return b;
+  case MTSU_CTRL_START:
+    return start_block();
+  default:
+    break;
+  }
+  if (kind < MTSU_CTRL_TYPE_2D) {
+    bytes = kind - MTSU_CTRL_TERM;
+    b.payload = term_type[bytes];
+    for (i = 0; i < bytes; i++) {
+      b.payload |= (uint64_t)(uint8_t)rng_next(&p->rng) << (8 * (i + 1));
+    }
+    return b;
+  }
+  b.payload = undecoded_type[kind - MTSU_CTRL_TYPE_2D] | (rng_next(&p->rng) << 8);
+  return b;
+}
+
+/* kind of one gap block, idle about a quarter of the time */
+static int gap_draw(port_t *p)
+{
+  int accepted = (p->mix.mode & MTSU_CTRL_ACCEPTED) != 0;
+  int r = rng_range(&p->rng, 0, 11);
+
+  if ((p->mix.mode & MTSU_CTRL_UNDECODED) && (!accepted || (r & 1))) {
+    r = rng_range(&p->rng, 0, 5);
+    return r < 2 ? MTSU_CTRL_IDLE : MTSU_CTRL_TYPE_2D + r - 2;
+  }
+  if (r < 3) {
+    return MTSU_CTRL_IDLE;
+  }
+  if (r < 5) {
+    return MTSU_CTRL_ERROR;
+  }
+  if (r < 7) {
+    return MTSU_CTRL_LOCAL_FAULT;
+  }
+  if (r < 9) {
+    return MTSU_CTRL_REMOTE_FAULT;
+  }
+  return MTSU_CTRL_TERM + rng_range(&p->rng, 0, 7);
+}
+
+/* Cut kinds are taken in turn, and each full round of them moves the
+ * target position on by one. */
+static int cut_draw(port_t *p, int *target)
+{
+  int turn = p->mix.cut_turn++;
+  int na = (int)(sizeof(cut_accepted) / sizeof(cut_accepted[0]));
+  int nu = (int)(sizeof(cut_undecoded) / sizeof(cut_undecoded[0]));
+  int n = 0;
+  int i;
+
+  n += (p->mix.mode & MTSU_CTRL_ACCEPTED) ? na : 0;
+  n += (p->mix.mode & MTSU_CTRL_UNDECODED) ? nu : 0;
+  *target = (turn / n) % 4;
+  i = turn % n;
+  if (p->mix.mode & MTSU_CTRL_ACCEPTED) {
+    if (i < na) {
+      return cut_accepted[i];
+    }
+    i -= na;
+  }
+  return cut_undecoded[i];
+}
+
+static int mix_note(port_t *p, long long round, int lane, int kind)
+{
+  int position = lane % 4;
+  int first = !ctrl_before(p, round, lane);
+
+  p->mix.any[kind][position]++;
+  if (first) {
+    p->mix.first[kind][position]++;
+  }
+  return kind * 8 + position * 2 + first;
+}
+
+/* a block outside frames, and the error blocks among them per block and
+ * per word */
+static void mix_stray(port_t *p, long long round, int lane, int kind)
+{
+  long long word = round * 5 + lane / 4;
+
+  p->mix.outside[kind]++;
+  if (kind == MTSU_CTRL_IDLE || kind == MTSU_CTRL_LOCAL_FAULT ||
+      kind == MTSU_CTRL_REMOTE_FAULT) {
+    return;
+  }
+  p->mix.counts[MTSU_CTRL_ERROR_BLOCKS]++;
+  if (word != p->mix.error_word) {
+    p->mix.counts[MTSU_CTRL_ERROR_WORDS]++;
+    p->mix.error_word = word;
+  }
+}
+
+/* The frame ends at this block, and its gap is filled with one kind or a
+ * draw per block. Now and then a long fault sequence fills it instead. */
+static void mix_end(port_t *p, long long round, int lane, int kind)
+{
+  frame_t *f = &p->frames[p->frame_index];
+
+  p->in_frame = 0;
+  f->last_block = p->block_now;
+  f->end_kind = mix_note(p, round, lane, kind);
+  p->gap_left = p->frame_gap;
+  p->mix.gap_kind = -1;
+  if (p->gap_left > 0 && rng_range(&p->rng, 0, 2) == 0) {
+    p->mix.gap_kind = gap_draw(p);
+  }
+  if ((p->mix.mode & MTSU_CTRL_ACCEPTED) && rng_range(&p->rng, 0, 11) == 0) {
+    p->gap_left = LONG_GAP;
+    p->mix.gap_kind = rng_range(&p->rng, 0, 1) ? MTSU_CTRL_LOCAL_FAULT : MTSU_CTRL_REMOTE_FAULT;
+  }
+}
+
+/* Half of the frames end after 0 to 10 data blocks. Most of those cuts
+ * stand at the target position with only data blocks ahead of them in the
+ * word, so the cut is the word's first control block. */
+static block_t mix_start(port_t *p, long long round, int lane, int note)
+{
+  frame_t *f;
+  int target;
+  int blocks;
+
+  frame_new(p, rng_range(&p->rng, p->min_len, p->max_len), round, lane, 0);
+  f = &p->frames[p->frame_index];
+  p->frame_options = 0;
+  p->frame_gap = rng_range(&p->rng, p->min_gap, p->max_gap);
+  p->in_frame = 1;
+  p->frame_pos = 0;
+  p->mix.cut_blocks = -1;
+  if (note) {
+    mix_note(p, round, lane, MTSU_CTRL_START);
+  }
+  if (p->mix.stopping || rng_range(&p->rng, 0, 1) != 0) {
+    return start_block();
+  }
+
+  p->mix.cut_kind = cut_draw(p, &target);
+  blocks = ((target - lane % 4 - 1) % 4 + 4) % 4;
+  while (blocks < target || blocks == 0) {
+    blocks += 4;
+  }
+  if (rng_range(&p->rng, 0, 7) == 0) {
+    blocks = 0;
+  } else if (rng_range(&p->rng, 0, 3) == 0) {
+    blocks = rng_range(&p->rng, 1, 3);
+  } else if (rng_range(&p->rng, 0, 1) == 0 && 8 * (blocks + 4) <= f->len) {
+    blocks += 4;
+  }
+  if (8 * blocks > f->len) {
+    blocks = f->len / 8;
+  }
+  p->mix.cut_blocks = blocks;
+  f->cut_bytes = 8 * blocks;
+  f->fails_cut = mtsu_fcs_fails(f->data, f->cut_bytes);
+  f->flags |= blocks == 0 ? MTSU_FR_CANCEL : MTSU_FR_ERR;
+  p->mix.counts[MTSU_CTRL_CUT]++;
+  p->mix.counts[blocks == 0 ? MTSU_CTRL_CANCELLED : MTSU_CTRL_ENDED_ERR]++;
+  return start_block();
+}
+
+/* A start that cuts a frame opens the next one, so it is always recorded
+ * as a frame, even once the traffic or the mix is turned off. */
+static block_t mix_block(port_t *p, long long round, int lane)
+{
+  block_t b;
+  int kind;
+  int i;
+
+  /* frame body */
+  if (p->in_frame) {
+    frame_t *f = &p->frames[p->frame_index];
+    int left = f->len - p->frame_pos;
+
+    if (p->mix.cut_blocks >= 0 && p->frame_pos == 8 * p->mix.cut_blocks) {
+      kind = p->mix.cut_kind;
+      mix_end(p, round, lane, kind);
+      if (kind == MTSU_CTRL_START) {
+        return mix_start(p, round, lane, 0);
+      }
+      return control_block(p, kind);
+    }
+    if (left >= 8) {
+      b.hdr = HDR_DATA;
+      b.payload = 0;
+      for (i = 0; i < 8; i++) {
+        b.payload |= (uint64_t)f->data[p->frame_pos + i] << (8 * i);
+      }
+      p->frame_pos += 8;
+      return b;
+    }
+    b.hdr = HDR_CTRL;
+    b.payload = term_type[left];
+    for (i = 0; i < left; i++) {
+      b.payload |= (uint64_t)f->data[p->frame_pos + i] << (8 * (i + 1));
+    }
+    p->frame_pos += left;
+    mix_end(p, round, lane, MTSU_CTRL_TERM + left);
+    return b;
+  }
+
+  /* gap */
+  if (p->gap_left > 0) {
+    p->gap_left--;
+    kind = p->mix.gap_kind >= 0 ? p->mix.gap_kind : gap_draw(p);
+    mix_note(p, round, lane, kind);
+    mix_stray(p, round, lane, kind);
+    return control_block(p, kind);
+  }
+
+  /* next start */
+  if (p->mix.stopping) {
+    p->mix.mode = MTSU_CTRL_OFF;
+    p->mix.stopping = 0;
+    return idle_block();
+  }
+  if (!p->enable) {
+    return idle_block();
+  }
+  return mix_start(p, round, lane, 1);
+}
+
 static block_t aggregate_block(port_t *p, int port, long long round, int lane)
 {
   block_t b;
+
+  if (p->mix.mode != MTSU_CTRL_OFF) {
+    return mix_block(p, round, lane);
+  }
 
   /* frame body */
   if (p->in_frame) {
@@ -1238,6 +1524,58 @@ void mtsu_model_loose_close(int port, double to_ns)
   }
 }
 
+void mtsu_model_control_mix(int port, int mode)
+{
+  port_t *p = port_of(port, __func__);
+
+  if (mode == MTSU_CTRL_OFF) {
+    p->mix.stopping = p->mix.mode != MTSU_CTRL_OFF;
+    return;
+  }
+  if (p->mix.mode == MTSU_CTRL_OFF) {
+    p->mix.cut_blocks = -1;
+    p->mix.gap_kind = -1;
+    p->mix.error_word = -1;
+  }
+  p->mix.mode = mode;
+  p->mix.stopping = 0;
+}
+
+int mtsu_model_control_count(int port, int what)
+{
+  const port_t *p = port_of(port, __func__);
+
+  return what >= 0 && what < MTSU_CTRL_COUNTS ? p->mix.counts[what] : 0;
+}
+
+/* zero for a port that is not built, so a monitor may ask before the model
+ * starts */
+int mtsu_model_control_seen(int port, int kind, int position, int first)
+{
+  const port_t *p;
+
+  if (port < 0 || port >= MTSU_MODEL_PORTS || ports[port] == NULL || kind < 0 ||
+      kind >= MTSU_CTRL_KINDS || position < 0 || position > 3) {
+    return 0;
+  }
+  p = ports[port];
+  return first ? p->mix.first[kind][position] : p->mix.any[kind][position];
+}
+
+int mtsu_model_control_outside(int port, int kind)
+{
+  const port_t *p = port_of(port, __func__);
+
+  return kind >= 0 && kind < MTSU_CTRL_KINDS ? p->mix.outside[kind] : 0;
+}
+
+int mtsu_model_frame_end_kind(int port, int index)
+{
+  const port_t *p = port_of(port, __func__);
+
+  return index >= 0 && index < p->frame_count ? p->frames[index].end_kind : -1;
+}
+
 /* ==========================================================================
  * Lane words
  * ========================================================================== */
@@ -1314,7 +1652,7 @@ int mtsu_model_frame_len(int port, int index)
     return 0;
   }
   if (f->flags & MTSU_FR_ERR) {
-    return CUT_BYTES;
+    return f->cut_bytes;
   }
   return f->len > p->deliver_max ? p->deliver_max : f->len;
 }

@@ -109,6 +109,56 @@ void   mtsu_model_loose_close(int port, double to_ns);
 long long mtsu_model_lane_word(int port, int phys, int *valid);
 
 /* ==========================================================================
+ * Control block mix
+ * ========================================================================== */
+
+/* blocks that the mix sends */
+#define MTSU_CTRL_OFF          0
+#define MTSU_CTRL_ACCEPTED     1
+#define MTSU_CTRL_UNDECODED    2
+#define MTSU_CTRL_ALL          3
+
+/* kinds of control block, the terminates by their byte count from
+ * MTSU_CTRL_TERM on */
+#define MTSU_CTRL_IDLE         0
+#define MTSU_CTRL_ERROR        1
+#define MTSU_CTRL_LOCAL_FAULT  2
+#define MTSU_CTRL_REMOTE_FAULT 3
+#define MTSU_CTRL_START        4
+#define MTSU_CTRL_TERM         5
+#define MTSU_CTRL_TYPE_2D      13
+#define MTSU_CTRL_TYPE_33      14
+#define MTSU_CTRL_TYPE_55      15
+#define MTSU_CTRL_TYPE_66      16
+#define MTSU_CTRL_KINDS        17
+
+/* predicted counts of mtsu_model_control_count */
+#define MTSU_CTRL_ERROR_BLOCKS 0
+#define MTSU_CTRL_ERROR_WORDS  1
+#define MTSU_CTRL_CANCELLED    2
+#define MTSU_CTRL_ENDED_ERR    3
+#define MTSU_CTRL_CUT          4
+#define MTSU_CTRL_COUNTS       5
+
+/* From its next frame on, the generator of one port fills gaps with the
+ * mode's blocks (stray terminates among the accepted ones) and ends half
+ * of its frames with one of them in place of a data block. The frame in
+ * progress and its gap finish as planned when the mix is turned off. */
+void   mtsu_model_control_mix(int port, int mode);
+int    mtsu_model_control_count(int port, int what);
+
+/* blocks of a kind sent at position 0 to 3 of their four-block word, as
+ * the first control block of the word or at all */
+int    mtsu_model_control_seen(int port, int kind, int position, int first);
+
+/* blocks of a kind sent outside frames */
+int    mtsu_model_control_outside(int port, int kind);
+
+/* kind x 8 + position x 2 + first of the block that ended a frame of the
+ * mix, or -1 */
+int    mtsu_model_frame_end_kind(int port, int index);
+
+/* ==========================================================================
  * Frames
  * ========================================================================== */
 

@@ -20,6 +20,8 @@
 #define MAX_BLOCKS (MAX_CW * 80)
 #define B_NS       ((1000.0 / 575.0) * 0.575 / 103.125)
 #define SWITCH     3000
+#define MIX_FROM   1000
+#define MIX_UNTIL  (WORDS / 2)
 
 static uint8_t  serial[4][BITS];
 static int      lane_of[4];
@@ -186,6 +188,69 @@ static int reverse_transcode(const uint16_t *cw, int slot, uint8_t hdr[4], uint6
 }
 
 /* ==========================================================================
+ * Control blocks
+ * ========================================================================== */
+
+static int term_bytes(int type)
+{
+  static const uint8_t term[8] = {0x87, 0x99, 0xAA, 0xB4, 0xCC, 0xD2, 0xE1, 0xFF};
+  int i;
+
+  for (i = 0; i < 8; i++) {
+    if (term[i] == type) {
+      return i;
+    }
+  }
+  return -1;
+}
+
+/* An idle block has every control code 0x00. Error blocks, terminates
+ * outside frames and undecoded types count as error blocks outside
+ * frames, and every control block other than a terminate ends a frame with
+ * an error, or cancels it before its first data byte. */
+static void receive_counts(int first, int blocks, int *stray, int *cancelled, int *ended_err)
+{
+  int in_frame = 0;
+  int bytes = 0;
+  int c;
+
+  *stray = 0;
+  *cancelled = 0;
+  *ended_err = 0;
+
+  /* from the first start, since the capture may begin inside a frame */
+  for (c = first; c < blocks && !(blk_hdr[c] == 1 && (blk_plain[c] & 0xFF) == 0x78); c++) {
+  }
+  for (; c < blocks; c++) {
+    int type = (int)(blk_plain[c] & 0xFF);
+    int tail = term_bytes(type);
+    int idle = type == 0x1E && (blk_plain[c] >> 8) == 0;
+    int error = !idle && type != 0x4B && type != 0x78;
+
+    if (blk_hdr[c] == 2) {
+      bytes += 8;
+      *stray += !in_frame;
+      continue;
+    }
+    if (in_frame && tail >= 0) {
+      in_frame = 0;
+      continue;
+    }
+    if (in_frame) {
+      *cancelled += bytes == 0;
+      *ended_err += bytes != 0;
+      in_frame = 0;
+    } else {
+      *stray += error;
+    }
+    if (type == 0x78) {
+      in_frame = 1;
+      bytes = 0;
+    }
+  }
+}
+
+/* ==========================================================================
  * Main
  * ========================================================================== */
 
@@ -250,6 +315,12 @@ int main(int argc, char **argv)
     }
     if (errors == 4 && c == SWITCH) {
       mtsu_model_set_fec(0, 1);
+    }
+    if (errors == 5 && c == MIX_FROM) {
+      mtsu_model_control_mix(0, MTSU_CTRL_ALL);
+    }
+    if (errors == 5 && c == MIX_UNTIL) {
+      mtsu_model_control_mix(0, MTSU_CTRL_OFF);
     }
     if (errors == 3 && c == WORDS / 2) {
       mtsu_fec_symbol_errors(0, 0, MTSU_FEC_MESSAGE, 9, 0);
@@ -373,6 +444,7 @@ int main(int argc, char **argv)
     uint8_t data[2048];
     int len = 0;
     int bad = 0;
+    int cut = 0;
     int d;
     int i;
 
@@ -393,16 +465,12 @@ int main(int argc, char **argv)
       break;
     }
     {
-      int type = (int)(blk_plain[d] & 0xFF);
-      static const uint8_t term[8] = {0x87, 0x99, 0xAA, 0xB4, 0xCC, 0xD2, 0xE1, 0xFF};
-      int tail = -1;
+      int tail = blk_hdr[d] == 1 ? term_bytes((int)(blk_plain[d] & 0xFF)) : -1;
 
-      for (i = 0; i < 8; i++) {
-        if (term[i] == type) {
-          tail = i;
-        }
-      }
-      if (tail < 0) {
+      /* any other block ends the frame with an error in the mix */
+      if (tail < 0 && errors == 5) {
+        cut = 1;
+      } else if (tail < 0) {
         bad = 1;
       }
       for (i = 0; i < tail; i++) {
@@ -429,6 +497,9 @@ int main(int argc, char **argv)
     }
     if (len != mtsu_model_frame_len(0, model_frame)) {
       fail("frame length", len, mtsu_model_frame_len(0, model_frame));
+    }
+    if (cut != ((mtsu_model_frame_flags(0, model_frame) & 0x03) != 0)) {
+      fail("frame cut", model_frame, cut);
     }
     for (i = 0; i < len; i++) {
       uint64_t q = (uint64_t)mtsu_model_frame_qword(0, model_frame, i / 8);
@@ -462,6 +533,23 @@ int main(int argc, char **argv)
   }
   printf("%d blocks checked, %d frames checked, %d frames skipped as touched\n", blocks_checked,
          frames_checked, frames_skipped);
+  if (errors == 5) {
+    int stray;
+    int cancelled;
+    int ended_err;
+
+    receive_counts(80, blocks, &stray, &cancelled, &ended_err);
+    printf("error blocks outside frames %d, cancelled %d, ended with err %d, model %d in %d words, %d, %d\n",
+           stray, cancelled, ended_err, mtsu_model_control_count(0, MTSU_CTRL_ERROR_BLOCKS),
+           mtsu_model_control_count(0, MTSU_CTRL_ERROR_WORDS),
+           mtsu_model_control_count(0, MTSU_CTRL_CANCELLED),
+           mtsu_model_control_count(0, MTSU_CTRL_ENDED_ERR));
+    if (stray != mtsu_model_control_count(0, MTSU_CTRL_ERROR_BLOCKS) ||
+        cancelled != mtsu_model_control_count(0, MTSU_CTRL_CANCELLED) ||
+        ended_err != mtsu_model_control_count(0, MTSU_CTRL_ENDED_ERR)) {
+      fail("control block counts", stray, mtsu_model_control_count(0, MTSU_CTRL_ERROR_BLOCKS));
+    }
+  }
   if (frames_checked < 100) {
     fail("too few frames", frames_checked, 0);
   }
