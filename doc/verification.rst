@@ -119,6 +119,9 @@ FEC            0         1 runs any test in RS-FEC mode (tests named ``fec_*`` s
 FEC_CTRL       1         FEC_CTRL written at bring-up in RS-FEC mode (5 sets
                          BYPASS_IND)
 SLIP           3         Bits by which the RS-FEC lane slip test moves one FEC lane
+CTRL           accepted  Control mix of the control type tests (section 2.1):
+                         ``accepted``, ``undecoded`` or ``all``
+MIX_US         30        Time in us for which those tests send the control mix
 WATCHDOG       600000    Core cycles after which a test fails as hung
 ============== ========= =========================================================
 
@@ -440,6 +443,10 @@ frames_65               65-byte frames at line rate, TREADY low one cycle in fou
                                                                                          frame keeps its stamp
 start_then_error        Start then error block, start then empty terminate, error        CANCEL_CNT, pairing
                         inside a frame, mixed with traffic
+control_types           The control mix of both kinds (section 2.1) on one port for      BLK_ERR_CNT, CANCEL_CNT,
+                        30 us after settling with random TREADY, so that the accepted    FRAME_ERR_CNT and FCS_ERR_CNT
+                        types must decode as in RS-FEC mode                              equal to the model's, every
+                                                                                         byte and stamp checked
 fault_after_start       Lane loss from the round after a start block, three times        Pairing after realignment
 buffer_full             TREADY held low for 20 us with long frames, or with 64-byte      DROP_CNT equals missing frames
                         frames (descriptor queue)
@@ -1002,6 +1009,12 @@ fec_seconds_rollover
 fec_control_positions   Frames of 64 to 200 bytes with gaps of 0 to 3 blocks for 30 us   Every terminate type first at
                         after settling                                                   each of the 4 positions, every
                                                                                          byte checked
+fec_control_types       The accepted or the undecoded control mix on 1 and 2 ports for   Every kind that ends frames
+                        30 us after settling with random TREADY                          first at each position in a
+                                                                                         delivered frame, BLK_ERR_CNT,
+                                                                                         CANCEL_CNT, FRAME_ERR_CNT and
+                                                                                         FCS_ERR_CNT equal to the
+                                                                                         model's
 fec_parity_tag,         Bit 9 of every entry of one deskew bank flipped at once, at any  PERR_CNT within the lead of the
 fec_parity_marker       time or once the earliest lane's marker chunk is in its ring     lane in chunks less 5 and plus
                                                                                          10, no valid stamp beyond 800 ps
@@ -1048,6 +1061,18 @@ fec_deskew_limit        No fault at the depth, 7 to 9 faults at the No fault, th
                         3.3 us after the return, depths 16, 64 and
                         128
 ======================= =========================================== ==========================
+
+The five control type rows (fec_control_types with each mix at 1 and 2
+ports, and control_types in PCS mode) fail in both simulators on
+BLK_ERR_CNT alone, with equal figures in the two. Every frame arrives in
+order, byte for byte, with one stamp (worst valid stamp 25 ps), and
+CANCEL_CNT, FRAME_ERR_CNT and FCS_ERR_CNT equal the model's. Every kind that
+ends frames does so as the first control block of its word at each position
+in 27 or more delivered frames per row. BLK_ERR_CNT reads 1,230 to 2,468 per
+port where the model sent 1,645 to 3,521 error blocks outside frames. The
+count lies a few above the 1,226 to 2,458 words that hold those blocks, so
+the design counts decoded words where the Melfi-TSU Interface
+Specification (section 5.4) counts blocks.
 
 On the design revision before the field inverse's valid pipeline was
 cleared with the search, two rows failed in both simulators on the
@@ -1164,7 +1189,9 @@ counts a read of the event's counter (Melfi-TSU Interface Specification,
 section 5.9) that returns a value other than zero, or a read of
 REF_IRQ_STATUS with the event's bit set. The holdover bin also counts a read
 of SERVO_STATUS in holdover, and the holdover exit, which has no counter, is
-seen only in REF_IRQ_STATUS.
+seen only in REF_IRQ_STATUS. The control block point follows the model,
+which alone knows the position of each block in its word, and crosses the
+17 kinds of the control mix (section 2.1) with the four positions.
 
 The following table lists the cover points with their covergroup paths.
 
@@ -1202,6 +1229,9 @@ Marker codeword, errors      ``cg_fec.cp_event.marker_codeword``    fec_correcta
 Restart, 3 uncorrectable     ``cg_fec.cp_event.restart``            fec_uncorr_restart
 Mode change to RS-FEC        ``cg_fec.cp_event.to_fec``             fec_mode_change
 Mode change to PCS           ``cg_fec.cp_event.to_pcs``             fec_mode_change
+Control block at position    ``cg_control.x_first``                 fec_control_types, control_types (each of the 17
+                                                                    kinds as the first control block of its word at
+                                                                    positions 0 to 3, as the model sent it)
 ============================ ====================================== ====================================================
 
 The scoreboard still prints one line ``cover <point>: <count>`` for some

@@ -156,6 +156,16 @@ module mtsu_tb_cover
     }
   endgroup
 
+  covergroup cg_control with function sample (int kind, int position);
+    cp_kind: coverpoint kind {
+      bins kind[] = {[0 : CTRL_KINDS - 1]};
+    }
+    cp_position: coverpoint position {
+      bins position[] = {[0 : 3]};
+    }
+    x_first: cross cp_kind, cp_position;
+  endgroup
+
   cg_start      start_cover = new();
   cg_end        end_cover = new();
   cg_frame      frame_cover = new();
@@ -166,6 +176,7 @@ module mtsu_tb_cover
   cg_reference  reference_cover = new();
   cg_servo      servo_cover = new();
   cg_fec        fec_cover = new();
+  cg_control    control_cover = new();
 
   // ==========================================================================
   // Frame stream of every port
@@ -295,12 +306,18 @@ module mtsu_tb_cover
 
   // Codewords with one and with seven corrections, and marker codewords
   // with corrected symbol errors, are known only to the model. A restart
-  // counts where the model saw three uncorrectable codewords in a row.
+  // counts where the model saw three uncorrectable codewords in a row. The
+  // position of a control block in its word is known only to the model as
+  // well.
   int fec_poll = 0;
   int fec_seen[NPORTS][3] = '{default: '{default: 0}};
   int fec_restarts[NPORTS] = '{default: 0};
   bit fec_on[NPORTS] = '{default: 1'b0};
   bit fec_restart_due[NPORTS] = '{default: 1'b0};
+
+  // each kind of control block as the first control block of its word at
+  // each position, as the model sent them
+  int control_seen[NPORTS][CTRL_KINDS][4] = '{default: '{default: '{default: 0}}};
 
   always @(negedge clk) begin
     fec_poll++;
@@ -321,6 +338,15 @@ module mtsu_tb_cover
           fec_restart_due[p] = 1'b1;
         end
         fec_restarts[p] = mtsu_fec_events(p, FEC_EV_RESTART);
+        for (int k = 0; k < CTRL_KINDS; k++) begin
+          for (int m = 0; m < 4; m++) begin
+            automatic int count = mtsu_model_control_seen(p, k, m, 1);
+            if (count > control_seen[p][k][m]) begin
+              control_cover.sample(k, m);
+            end
+            control_seen[p][k][m] = count;
+          end
+        end
       end
     end
   end

@@ -128,6 +128,14 @@ package mtsu_tb_pkg;
   import "DPI-C" function int mtsu_fec_events(input int port, input int kind);
   import "DPI-C" function int mtsu_fec_frame_touch(input int port, input int index);
 
+  // control block mix of the transmit side
+  import "DPI-C" function void mtsu_model_control_mix(input int port, input int mode);
+  import "DPI-C" function int mtsu_model_control_count(input int port, input int what);
+  import "DPI-C" function int mtsu_model_control_seen(input int port, input int kind,
+                                                      input int position, input int first);
+  import "DPI-C" function int mtsu_model_control_outside(input int port, input int kind);
+  import "DPI-C" function int mtsu_model_frame_end_kind(input int port, input int index);
+
   // ==========================================================================
   // Constants
   // ==========================================================================
@@ -242,6 +250,23 @@ package mtsu_tb_pkg;
   localparam int FEC_EV_UNCORR  = 2;
   localparam int FEC_EV_MARKER  = 3;
   localparam int FEC_EV_RESTART = 4;
+
+  // blocks of the control mix, kinds of control block and the model's counts
+  localparam int CTRL_OFF       = 0;
+  localparam int CTRL_ACCEPTED  = 1;
+  localparam int CTRL_UNDECODED = 2;
+  localparam int CTRL_ALL       = 3;
+
+  localparam int CTRL_KIND_START = 4;
+  localparam int CTRL_KIND_TERM  = 5;
+  localparam int CTRL_KIND_2D    = 13;
+  localparam int CTRL_KINDS      = 17;
+
+  localparam int CTRL_ERROR_BLOCKS = 0;
+  localparam int CTRL_ERROR_WORDS  = 1;
+  localparam int CTRL_CANCELLED    = 2;
+  localparam int CTRL_ENDED_ERR    = 3;
+  localparam int CTRL_CUT          = 4;
 
   function automatic logic [15:0] port_reg(int port, logic [15:0] offset);
     return 16'(16'h1000 * (port + 1)) + offset;
