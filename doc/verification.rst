@@ -119,6 +119,9 @@ FEC            0         1 runs any test in RS-FEC mode (tests named ``fec_*`` s
 FEC_CTRL       1         FEC_CTRL written at bring-up in RS-FEC mode (5 sets
                          BYPASS_IND)
 SLIP           3         Bits by which the RS-FEC lane slip test moves one FEC lane
+CTRL           accepted  Control mix of the control type tests (section 2.1):
+                         ``accepted``, ``undecoded`` or ``all``
+MIX_US         30        Time in us for which those tests send the control mix
 WATCHDOG       600000    Core cycles after which a test fails as hung
 ============== ========= =========================================================
 
@@ -151,6 +154,33 @@ bit by bit. Serial bit n of physical lane l carries bit n div 5 - skew of the
 PCS lane in slot n mod 5. Bit j of word c of that lane crosses the PMA at
 the lane's edge time t(c) plus j unit intervals (section 1.1), which is
 phase(l) + (64c + j) x period / 64 when the clock carries no noise.
+
+A test can turn on a control mix for each port. The generator then fills
+the gaps with control blocks in place of idles and ends half of its frames
+early with a control block in place of a data block. The accepted mix uses
+the types that the Melfi-TSU Interface Specification decodes (section 4.2).
+Its gaps hold idle blocks, error blocks (0x1E with eight /E/ codes or with
+one), local and remote fault sequence ordered sets (0x4B with 0x01 or 0x02
+in its third data byte) and terminate blocks of every length, and its
+frames are cut by idle, error, fault and start blocks. The undecoded mix
+sends types 0x2D, 0x33, 0x55 and 0x66 with random content, in gaps among
+idles and in place of data. The cut kinds are taken in turn, and each is
+aimed in turn at position 0 to 3 of its four-block word with only data
+blocks ahead of it, so that it is the first control block of the word and
+of its transcoded block in RS-FEC mode. One cut in eight comes directly
+after the start. A gap is sometimes filled with one kind throughout, and
+one gap in twelve holds twelve fault ordered sets. Streams without the mix
+are unchanged by it.
+
+The model predicts the outcome as follows. A frame ended by any block other
+than a terminate carries ``err`` and the bytes ahead of that block, or is
+cancelled when no data byte came, and a start that ends a frame opens the
+next one. Error blocks, undecoded types and terminate blocks outside frames
+are error blocks outside frames, each counted once in BLK_ERR_CNT. Idle
+blocks and ordered sets outside frames change nothing. The specification
+does not name the undecoded types or a terminate outside a frame as error
+blocks, so this part of the prediction is the model's reading of section
+4.2.
 
 2.2 Injected faults
 -------------------
@@ -413,6 +443,10 @@ frames_65               65-byte frames at line rate, TREADY low one cycle in fou
                                                                                          frame keeps its stamp
 start_then_error        Start then error block, start then empty terminate, error        CANCEL_CNT, pairing
                         inside a frame, mixed with traffic
+control_types           The control mix of both kinds (section 2.1) on one port for      BLK_ERR_CNT, CANCEL_CNT,
+                        30 us after settling with random TREADY, so that the accepted    FRAME_ERR_CNT and FCS_ERR_CNT
+                        types must decode as in RS-FEC mode                              equal to the model's, every
+                                                                                         byte and stamp checked
 fault_after_start       Lane loss from the round after a start block, three times        Pairing after realignment
 buffer_full             TREADY held low for 20 us with long frames, or with 64-byte      DROP_CNT equals missing frames
                         frames (descriptor queue)
@@ -909,20 +943,27 @@ block after them, because the descrambler carries a bad bit that far. The
 test then sorts those frames by where the codeword meets them.
 
 ``mtsu_model_fec_check.c`` runs the model in RS-FEC mode without the
-design. It locks on the marker of each physical lane, regroups the
-symbols, decodes each codeword, reverses the transcoding with its own x^58
-descrambler, and compares every block with the model's scrambled stream
-and every frame's bytes and wire time with the model's records. Its third
+design. It locks on the marker of each physical lane, regroups the symbols,
+decodes each codeword, reverses the transcoding with its own x^58
+descrambler, and compares every block with the model's scrambled stream and
+every frame's bytes and wire time with the model's records. Its third
 argument adds no errors (0), 1 to 7 symbol errors in 60 % of the codewords
 (1), 8 to 16 in 10 % (2), or one directed case of each kind (3), or starts
 the port in PCS mode and changes it to RS-FEC mode after 3,000 lane words
-(4). A fourth argument gives the largest skew in blocks (64 unless given).
-The check passed for seeds 1 to 6 in all five cases at +80 and -100 ppm,
-and for seeds 7 and 8 in cases 0, 1 and 4 with skew up to 133 blocks. A
-clean run of 24,000 lane words per lane compares about 91,600 blocks and
-2,100 frames. Its decoder counts equal the model's prediction over the
-codewords it captures, and 8 to 16 random symbol errors never decoded to
-another message in these runs.
+(4), or sends the control mix of both kinds from lane word 1,000 to 12,000
+(5). In case 5 it also runs its own receive decode over every block and
+compares the error blocks outside frames, the cancelled frames and the
+frames ended with ``err`` with the model's counts, and every cut frame's
+bytes, flags and wire time with its record. A fourth argument gives the
+largest skew in blocks (64 unless given). The check passed for seeds 1 to 6
+in cases 0 to 4 at +80 and -100 ppm, and for seeds 7 and 8 in cases 0, 1
+and 4 with skew up to 133 blocks. Case 5 passed for seeds 1 to 6 at +100
+ppm, seed 7 at -100 ppm with skew up to 133 blocks and seed 8 at +80 ppm,
+with 1,035 to 1,142 error blocks outside frames and 681 to 784 frames ended
+with ``err`` per run. A clean run of 24,000 lane words per lane compares
+about 91,600 blocks and 2,100 frames. Its decoder counts equal the model's
+prediction over the codewords it captures, and 8 to 16 random symbol errors
+never decoded to another message in these runs.
 
 The following table lists the RS-FEC tests. Each sets FEC_CTRL through the
 register port after the port is enabled and waits for PORT_STATUS.ALIGNED,
@@ -968,6 +1009,12 @@ fec_seconds_rollover
 fec_control_positions   Frames of 64 to 200 bytes with gaps of 0 to 3 blocks for 30 us   Every terminate type first at
                         after settling                                                   each of the 4 positions, every
                                                                                          byte checked
+fec_control_types       The accepted or the undecoded control mix on 1 and 2 ports for   Every kind that ends frames
+                        30 us after settling with random TREADY                          first at each position in a
+                                                                                         delivered frame, BLK_ERR_CNT,
+                                                                                         CANCEL_CNT, FRAME_ERR_CNT and
+                                                                                         FCS_ERR_CNT equal to the
+                                                                                         model's
 fec_parity_tag,         Bit 9 of every entry of one deskew bank flipped at once, at any  PERR_CNT within the lead of the
 fec_parity_marker       time or once the earliest lane's marker chunk is in its ring     lane in chunks less 5 and plus
                                                                                          10, no valid stamp beyond 800 ps
@@ -1014,6 +1061,18 @@ fec_deskew_limit        No fault at the depth, 7 to 9 faults at the No fault, th
                         3.3 us after the return, depths 16, 64 and
                         128
 ======================= =========================================== ==========================
+
+The five control type rows (fec_control_types with each mix at 1 and 2
+ports, and control_types in PCS mode) fail in both simulators on
+BLK_ERR_CNT alone, with equal figures in the two. Every frame arrives in
+order, byte for byte, with one stamp (worst valid stamp 25 ps), and
+CANCEL_CNT, FRAME_ERR_CNT and FCS_ERR_CNT equal the model's. Every kind that
+ends frames does so as the first control block of its word at each position
+in 27 or more delivered frames per row. BLK_ERR_CNT reads 1,230 to 2,468 per
+port where the model sent 1,645 to 3,521 error blocks outside frames. The
+count lies a few above the 1,226 to 2,458 words that hold those blocks, so
+the design counts decoded words where the Melfi-TSU Interface
+Specification (section 5.4) counts blocks.
 
 On the design revision before the field inverse's valid pipeline was
 cleared with the search, two rows failed in both simulators on the
@@ -1130,7 +1189,9 @@ counts a read of the event's counter (Melfi-TSU Interface Specification,
 section 5.9) that returns a value other than zero, or a read of
 REF_IRQ_STATUS with the event's bit set. The holdover bin also counts a read
 of SERVO_STATUS in holdover, and the holdover exit, which has no counter, is
-seen only in REF_IRQ_STATUS.
+seen only in REF_IRQ_STATUS. The control block point follows the model,
+which alone knows the position of each block in its word, and crosses the
+17 kinds of the control mix (section 2.1) with the four positions.
 
 The following table lists the cover points with their covergroup paths.
 
@@ -1168,6 +1229,9 @@ Marker codeword, errors      ``cg_fec.cp_event.marker_codeword``    fec_correcta
 Restart, 3 uncorrectable     ``cg_fec.cp_event.restart``            fec_uncorr_restart
 Mode change to RS-FEC        ``cg_fec.cp_event.to_fec``             fec_mode_change
 Mode change to PCS           ``cg_fec.cp_event.to_pcs``             fec_mode_change
+Control block at position    ``cg_control.x_first``                 fec_control_types, control_types (each of the 17
+                                                                    kinds as the first control block of its word at
+                                                                    positions 0 to 3, as the model sent it)
 ============================ ====================================== ====================================================
 
 The scoreboard still prints one line ``cover <point>: <count>`` for some
