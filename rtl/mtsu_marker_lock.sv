@@ -7,10 +7,12 @@ module mtsu_marker_lock
 #(
   parameter cfg_t CFG = CFG_DEFAULT
 ) (
-  input logic        clk,
-  input logic        rst_n,
-  input marker_cfg_t marker_cfg,
-  input logic        fec_mode,
+  input logic                  clk,
+  input logic                  rst_n,
+  input marker_cfg_t           marker_cfg,
+  input logic                  fec_mode,
+  input logic                  restart,
+  input logic [INTERVAL_W-1:0] interval,
 
   input logic                      in_valid,
   input lane_blk_t                 in_blk,
@@ -46,34 +48,29 @@ module mtsu_marker_lock
   localparam int M4_LSB = 32;
 
   // ==========================================================================
-  // Interval and mode registers
+  // Mode and marker position
   // ==========================================================================
 
-  // A new interval or mode drops every lock, because the per-slot due flags
-  // were computed against the old value.
+  // The mode is registered here to keep its fanout local, and restart is
+  // taken straight from the port's register. Restart therefore falls in the
+  // last cycle of the old mode, and the slots clear at the edge where the
+  // mode and the due position change.
   logic                  mode_in;
   logic                  mode_q;
-  logic                  mode_change;
-  logic [INTERVAL_W-1:0] interval_q;
   logic [   COUNT_W-1:0] interval_wide;
   logic [   COUNT_W-1:0] due_pos_q;
   logic [   COUNT_W-1:0] early_last_q;
-  logic                  interval_change;
 
-  assign mode_in         = FEC_BUILD && fec_mode;
-  assign mode_change     = (mode_in != mode_q);
-  assign interval_change = (marker_cfg.interval != interval_q);
-  assign interval_wide   = COUNT_W'(marker_cfg.interval);
+  assign mode_in       = FEC_BUILD && fec_mode;
+  assign interval_wide = COUNT_W'(interval);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q       <= 1'b0;
-      interval_q   <= '0;
       due_pos_q    <= '0;
       early_last_q <= '0;
     end else begin
-      mode_q     <= mode_in;
-      interval_q <= marker_cfg.interval;
+      mode_q <= mode_in;
       if (mode_in) begin
         due_pos_q    <= (interval_wide << 2) + interval_wide - COUNT_W'(2);
         early_last_q <= COUNT_W'(EARLY_CHUNKS - 1);
@@ -83,6 +80,12 @@ module mtsu_marker_lock
       end
     end
   end
+
+  // the table only, the interval comes from the port
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_interval;
+  assign unused_interval = ^marker_cfg.interval;
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Stage 1: input register
@@ -280,7 +283,7 @@ module mtsu_marker_lock
 
     assign sel = s3_valid_q && (slot == SLOT_IDX_W'(s));
     assign new_cand = sel && !locked_q[s] && s3_hit_q;
-    assign slot_clear[s] = !blk_lock[s] || interval_change || mode_change || (mode_q && (s != 0));
+    assign slot_clear[s] = !blk_lock[s] || restart || (mode_q && (s != 0));
 
     // The free flag is taken from the hit that sets the candidate, and from
     // port_held one cycle late otherwise, to keep port_held off the lock
@@ -446,6 +449,12 @@ module mtsu_marker_lock
 
   a_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> int'(in_blk.slot) < SLOTS);
+
+  a_mode_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> mode_q == $past(mode_in));
+
+  a_restart_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> locked_q == '0 && cand_q == '0);
 
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);

@@ -39,6 +39,8 @@ module tb_marker_lock;
   logic        [    LANES-1:0]                marker_seen;
   logic        [    LANES-1:0][    SLOTS-1:0] mismatch;
   logic                                       fec_mode = 1'b0;
+  logic                                       restart = 1'b0;
+  logic        [ INTERVAL_W-1:0]              interval;
   logic        [    LANES-1:0]                drop;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -47,6 +49,8 @@ module tb_marker_lock;
       .rst_n      (rst_n),
       .marker_cfg (marker_cfg),
       .fec_mode   (fec_mode),
+      .restart    (restart),
+      .interval   (interval),
       .in_valid   (in_valid[l]),
       .in_blk     (in_blk[l]),
       .blk_lock   (blk_lock[l]),
@@ -517,7 +521,9 @@ module tb_marker_lock;
     skew[latest]        = 25;
     fault_lane          = 1;
 
-    marker_cfg.interval = INTERVAL_W'(INTERVAL);
+    // the engines take the port's interval, never the register's
+    marker_cfg.interval = '0;
+    interval            = INTERVAL_W'(INTERVAL);
     for (int k = 0; k < PCS_LANES; k++) begin
       marker_cfg.table_m[k] = table_m[k];
     end
@@ -630,12 +636,17 @@ module tb_marker_lock;
     @(posedge clk);
     #0.1;
     fec_mode = 1'b1;
+    restart  = 1'b1;
     @(posedge clk);
     #0.1;
+    restart = 1'b0;
     expect_restart();
     repeat (5) @(negedge clk);
     fec_mode = 1'b0;
-    repeat (5) @(negedge clk);
+    restart  = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    repeat (4) @(negedge clk);
     for (int l = 0; l < LANES; l++) begin
       if (map[l].locked != '0) begin
         fail($sformatf("mode change: lane %0d locked %b", l, map[l].locked));
@@ -651,9 +662,11 @@ module tb_marker_lock;
     // the edge after the change clears the state, and the monitor follows
     @(posedge clk);
     #0.1;
-    marker_cfg.interval = INTERVAL_W'(INTERVAL + 1);
+    interval = INTERVAL_W'(INTERVAL + 1);
+    restart  = 1'b1;
     @(posedge clk);
     #0.1;
+    restart = 1'b0;
     for (int l = 0; l < LANES; l++) begin
       for (int s = 0; s < SLOTS; s++) begin
         exp_locked[l][s] = 0;

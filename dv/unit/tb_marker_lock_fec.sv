@@ -31,6 +31,8 @@ module tb_marker_lock_fec;
 
   marker_cfg_t                                marker_cfg;
   logic                                       fec_mode;
+  logic                                       restart;
+  logic        [ INTERVAL_W-1:0]              interval;
   logic        [    LANES-1:0]                in_valid;
   lane_blk_t   [    LANES-1:0]                in_blk;
   logic        [    LANES-1:0][    SLOTS-1:0] blk_lock;
@@ -50,6 +52,8 @@ module tb_marker_lock_fec;
       .rst_n      (rst_n),
       .marker_cfg (marker_cfg),
       .fec_mode   (fec_mode),
+      .restart    (restart),
+      .interval   (interval),
       .in_valid   (in_valid[l]),
       .in_blk     (in_blk[l]),
       .blk_lock   (blk_lock[l]),
@@ -438,8 +442,10 @@ module tb_marker_lock_fec;
     @(posedge clk);
     #0.1;
     fec_mode = mode;
+    restart  = 1'b1;
     @(posedge clk);
     #0.1;
+    restart = 1'b0;
     for (int l = 0; l < LANES; l++) begin
       model_clear(l);
     end
@@ -494,11 +500,12 @@ module tb_marker_lock_fec;
     skew[leading]       = 0;
     skew[latest]        = LEAD + 50;
 
-    marker_cfg.interval = INTERVAL_W'(INTERVAL);
+    interval            = INTERVAL_W'(INTERVAL);
     for (int k = 0; k < PCS_LANES; k++) begin
       marker_cfg.table_m[k] = table_m[k];
     end
     fec_mode   = 1'b1;
+    restart    = 1'b0;
     in_valid   = '0;
     in_blk     = '0;
     blk_lock   = '0;
