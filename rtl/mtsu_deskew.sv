@@ -11,6 +11,7 @@ module mtsu_deskew
     input logic                  rst_n,
     input logic                  enable,
     input logic                  fec_mode,
+    input logic                  restart,
     input logic [INTERVAL_W-1:0] interval,
 
     input logic    [LANES-1:0] in_valid,
@@ -59,16 +60,16 @@ module mtsu_deskew
   endfunction
 
   // ==========================================================================
-  // Mode
+  // Mode and restart
   // ==========================================================================
 
-  // The mode is registered twice, and a change between the two registers
-  // clears the rings, the aligner and both readers in one cycle, so the new
-  // mode starts from empty rings. A build without RS-FEC ties it low.
+  // Mode and restart are registered together, and the rings, the aligner and
+  // both readers take the mode one register later, so it changes at the edge
+  // that ends their restart cycle. A build without RS-FEC ties the mode low.
   logic mode_d;
   logic mode_in_q;
   logic mode_q;
-  logic restart;
+  logic restart_q;
 
   assign mode_d = FEC && fec_mode;
 
@@ -76,13 +77,13 @@ module mtsu_deskew
     if (!rst_n) begin
       mode_in_q <= 1'b0;
       mode_q    <= 1'b0;
+      restart_q <= 1'b0;
     end else begin
       mode_in_q <= mode_d;
       mode_q    <= mode_in_q;
+      restart_q <= restart;
     end
   end
-
-  assign restart = mode_in_q != mode_q;
 
   // ==========================================================================
   // Input stage
@@ -106,7 +107,7 @@ module mtsu_deskew
       in_valid_q <= in_valid;
       for (int l = 0; l < LANES; l++) begin
         write_q[l] <= in_valid[l] && (int'(in_blk[l].slot) < SLOTS)
-                      && (!mode_in_q || in_blk[l].slot == '0) && (mode_in_q == mode_d);
+                      && (!mode_in_q || in_blk[l].slot == '0) && !restart;
       end
     end
   end
@@ -164,7 +165,7 @@ module mtsu_deskew
         .clk           (clk),
         .rst_n         (rst_n),
         .fec_mode      (mode_q),
-        .restart       (restart),
+        .restart       (restart_q),
         .wr_valid      (wr_valid[l]),
         .wr_slot       (in_blk_q[l].slot),
         .wr_marker     (in_blk_q[l].marker),
@@ -225,7 +226,7 @@ module mtsu_deskew
       .rst_n        (rst_n),
       .enable       (enable),
       .fec_mode     (mode_q),
-      .restart      (restart),
+      .restart      (restart_q),
       .map          (map),
       .mark_wr      (mark_wr),
       .age_ok       (age_ok),
@@ -253,7 +254,7 @@ module mtsu_deskew
       .clk        (clk),
       .rst_n      (rst_n),
       .aligned    (round_aligned),
-      .restart    (restart),
+      .restart    (restart_q),
       .nonempty   (nonempty),
       .occ        (occ),
       .bank_of    (bank_of),
@@ -286,7 +287,7 @@ module mtsu_deskew
         .clk      (clk),
         .rst_n    (rst_n),
         .aligned  (row_aligned),
-        .restart  (restart),
+        .restart  (restart_q),
         .interval (interval),
         .nonempty (chunk_nonempty),
         .occ      (chunk_occ),
@@ -360,7 +361,19 @@ module mtsu_deskew
   a_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && row_take));
   a_restart_unaligned :
-  assert property (@(posedge clk) disable iff (!rst_n) restart |=> !aligned && !fault);
+  assert property (@(posedge clk) disable iff (!rst_n) restart_q |=> !aligned && !fault);
+  a_mode_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> mode_in_q == $past(
+      mode_d
+  ) && restart_q == $past(
+      restart
+  ));
+  a_mode_with_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && (mode_in_q != mode_q) |-> restart_q);
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid || row_take |-> aligned);
 `endif

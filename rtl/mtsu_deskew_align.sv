@@ -161,7 +161,7 @@ module mtsu_deskew_align
                       || (win_close && !win_void_q && !complete && win_hold_q && armed_q
                           && enable && !aligned_q && !load_q);
 
-  // a mode change restarts the port without a fault
+  // a restart drops alignment without a fault
   assign fault_d = !restart
                    && (skew_fault || (aligned_q && (too_deep || map_fault_q || round_fault)));
 

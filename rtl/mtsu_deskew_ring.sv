@@ -153,6 +153,17 @@ module mtsu_deskew_ring
     end
   end
 
+  // Slot 0 is read only in the cycle that takes a round, so its pointer
+  // steps on the take itself and keeps the late take off the slot decode.
+  logic [SLOTS-1:0] rd_step;
+
+  always_comb begin
+    rd_step[0] = take || chunk_take;
+    for (int s = 1; s < SLOTS; s++) begin
+      rd_step[s] = rd_valid && (rd_slot == SLOT_W'(s));
+    end
+  end
+
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -182,7 +193,7 @@ module mtsu_deskew_ring
 
         if (load) begin
           rd_ptr_q[s] <= mark_pos_d[s];
-        end else if ((rd_valid && rd_slot == SLOT_W'(s)) || (s == 0 && chunk_take)) begin
+        end else if (rd_step[s]) begin
           rd_ptr_q[s] <= (rd_ptr_q[s] == last[s]) ? ring_base(s) : rd_ptr_q[s] + 1'b1;
         end
 
@@ -315,6 +326,8 @@ module mtsu_deskew_ring
   assert property (@(posedge clk) disable iff (!rst_n) fec_mode && wr_valid |-> wr_slot == '0);
   a_rd_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> int'(rd_slot) < SLOTS);
+  a_slot0_on_take :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_slot == '0 |-> take);
   a_take_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !fec_mode && &nonempty_q);
   a_load_unaligned :

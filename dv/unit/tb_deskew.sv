@@ -43,6 +43,8 @@ module tb_deskew_env
   logic                              rst_n;
   logic                              enable;
   logic                              fec_mode;
+  logic                              restart;
+  logic [INTERVAL_W-1:0]             interval;
   logic [LANES-1:0]                  in_valid;
   ml_blk_t [LANES-1:0]               in_blk;
   ml_map_t [LANES-1:0]               map;
@@ -63,7 +65,8 @@ module tb_deskew_env
     .rst_n     (rst_n),
     .enable    (enable),
     .fec_mode  (fec_mode),
-    .interval  (INTERVAL_W'(INTERVAL)),
+    .restart   (restart),
+    .interval  (interval),
     .in_valid  (in_valid),
     .in_blk    (in_blk),
     .map       (map),
@@ -435,6 +438,13 @@ module tb_deskew_env
     repeat (n) @(negedge clk);
   endtask
 
+  // one-cycle restart, as the port raises it with a new mode or interval
+  task automatic port_restart();
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+  endtask
+
   task automatic wait_aligned(input int limit, input string what);
     int n = 0;
     while (!aligned) begin
@@ -524,6 +534,8 @@ module tb_deskew_env
     rst_n        = 1'b0;
     enable       = 1'b1;
     fec_mode     = 1'b0;
+    restart      = 1'b0;
+    interval     = INTERVAL_W'(INTERVAL);
     jitter       = 1'b1;
     duplicate    = 1'b0;
     expect_fault = 1'b0;
@@ -679,19 +691,39 @@ module tb_deskew_env
       $display("depth %0d: mode ignored in a build without RS-FEC", DEPTH);
     end
 
+    // An interval write restarts the port in PCS mode as well. The link
+    // keeps its interval, so a second write puts the port's back.
+    while (!(out_valid && out_ready)) cycles(1);
+    interval = INTERVAL_W'(INTERVAL + 1);
+    port_restart();
+    for (int i = 0; i < LANES; i++) drop_lane(i);
+    cycles(3);
+    if (aligned || out_valid) fail("active after an interval restart");
+    cycles(INTERVAL_CYCLES / 2);
+    interval = INTERVAL_W'(INTERVAL);
+    port_restart();
+    cycles(2);
+    for (int i = 0; i < LANES; i++) relock_lane(i);
+    wait_aligned(3 * INTERVAL_CYCLES, "after the interval restarts");
+    wait_rounds(INTERVAL);
+    if (fault_count != faults_before) fail("fault on the interval restarts");
+    $display("depth %0d: two interval restarts without fault, realigned", DEPTH);
+
     // RS-FEC mode and back under traffic, marker lock dropping every lock
     if (FEC != 0) begin
       while (!(out_valid && out_ready)) cycles(1);
       fec_mode = 1'b1;
+      port_restart();
       for (int i = 0; i < LANES; i++) drop_lane(i);
-      cycles(4);
+      cycles(3);
       if (aligned || out_valid) fail("active after the change to RS-FEC mode");
       cycles(2 * INTERVAL_CYCLES);
       if (aligned || row_valid || fault_count != faults_before) begin
         fail("aligned or faulted in RS-FEC mode on PCS lanes");
       end
       fec_mode = 1'b0;
-      cycles(3);
+      port_restart();
+      cycles(2);
       for (int i = 0; i < LANES; i++) relock_lane(i);
       wait_aligned(3 * INTERVAL_CYCLES, "after the change back to PCS mode");
       wait_rounds(INTERVAL);

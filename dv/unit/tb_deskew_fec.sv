@@ -47,6 +47,8 @@ module tb_deskew_fec_env
   logic                              rst_n;
   logic                              enable;
   logic                              fec_mode;
+  logic                              mode_last = 1'b0;
+  logic                              restart;
   logic [LANES-1:0]                  in_valid;
   ml_blk_t [LANES-1:0]               in_blk;
   ml_map_t [LANES-1:0]               map;
@@ -67,6 +69,7 @@ module tb_deskew_fec_env
     .rst_n     (rst_n),
     .enable    (enable),
     .fec_mode  (fec_mode),
+    .restart   (restart),
     .interval  (INTERVAL_W'(INTERVAL)),
     .in_valid  (in_valid),
     .in_blk    (in_blk),
@@ -81,6 +84,10 @@ module tb_deskew_fec_env
     .perr      (perr),
     .skew      (skew)
   );
+
+  // the port's restart, one cycle with each new mode
+  always @(posedge clk) mode_last <= fec_mode;
+  assign restart = fec_mode != mode_last;
 
   // ==========================================================================
   // Transmit side model
