@@ -668,6 +668,7 @@ package mtsu_pkg;
     logic [PCS_LANES-1:0][OFS_W-1:0]            offset;
     logic                                       fec_mode;
     logic [LANES-1:0]                           fec_lock;
+    logic                                       interval_rounded;
   } port_stat_t;
 
   typedef struct packed {

@@ -350,6 +350,7 @@ module mtsu_regs_port
             rd_value[5+2*l+:2] = port_stat.map[l].lane[0][1:0];
           end
           rd_value[13] = port_stat.fec_mode && port_stat.aligned;
+          rd_value[14] = port_stat.interval_rounded;
         end
         W_FEC_CORR:    rd_value = fec_count[0];
         W_FEC_UNCORR:  rd_value = fec_count[1];

@@ -451,6 +451,7 @@ module tb;
         v[5+2*l+:2] = s.map[l].lane[0][1:0];
       end
       v[13] = s.fec_mode && s.aligned;
+      v[14] = s.interval_rounded;
     end else if (ofs == 'h024) begin
       for (int l = 0; l < 4; l++) for (int k = 0; k < 5; k++) v[5*l+k] = s.blk_lock[l][k];
     end else if (ofs == 'h028) begin
