@@ -35,34 +35,44 @@ module mtsu_port
 );
 
   // ==========================================================================
-  // Mode
+  // Mode, interval and restart
   // ==========================================================================
 
-  // A change of mode restarts the port: every lock, the alignment, the
-  // codewords in flight and the offsets are dropped, and the frame in
-  // progress ends with an error.
-  logic             fec_mode;
-  logic             fec_mode_q;
-  logic             mode_change;
-  logic             dec_restart;
-  logic [LANES-1:0] fec_restart;
-  logic [LANES-1:0] ml_drop;
+  // Every unit of the port acts on these three registers. A change of the
+  // mode or of the interval in use restarts the whole port, and a write of
+  // MARKER_INTERVAL that rounds to the same interval in RS-FEC mode does not.
+  localparam logic [INTERVAL_W-1:0] INTERVAL_RESET = INTERVAL_W'(16384);
 
-  assign fec_mode = (CFG.fec != 0) && fec_cfg.enable;
+  logic                  mode_d;
+  logic [INTERVAL_W-1:0] interval_d;
+  logic                  mode_q;
+  logic [INTERVAL_W-1:0] interval_q;
+  logic                  restart_q;
+  logic                  interval_rounded_q;
+  logic                  dec_restart;
+  logic [     LANES-1:0] fec_restart;
+  logic [     LANES-1:0] ml_drop;
+
+  assign mode_d     = (CFG.fec != 0) && fec_cfg.enable;
+  assign interval_d = mode_d ? {marker_cfg.interval[INTERVAL_W-1:2], 2'b00} : marker_cfg.interval;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fec_mode_q <= 1'b0;
+      mode_q             <= 1'b0;
+      interval_q         <= INTERVAL_RESET;
+      restart_q          <= 1'b0;
+      interval_rounded_q <= 1'b0;
     end else begin
-      fec_mode_q <= fec_mode;
+      mode_q             <= mode_d;
+      interval_q         <= interval_d;
+      restart_q          <= (mode_d != mode_q) || (interval_d != interval_q);
+      interval_rounded_q <= mode_d && (marker_cfg.interval[1:0] != 2'b00);
     end
   end
 
-  assign mode_change = fec_mode != fec_mode_q;
-
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      fec_restart[l] = fec_mode_q && (dec_restart || ml_drop[l]);
+      fec_restart[l] = mode_q && (dec_restart || ml_drop[l]);
     end
   end
 
@@ -71,6 +81,7 @@ module mtsu_port
   // ==========================================================================
 
   logic [LANES-1:0][CYCLE_W-1:0]       lane_gray;
+  logic [LANES-1:0]                    fec_mode_seen;
   logic [LANES-1:0]                    rx_valid;
   lane_blk_t [LANES-1:0]               rx_blk;
   logic [LANES-1:0][SLOTS-1:0]         blk_lock;
@@ -90,21 +101,23 @@ module mtsu_port
     mtsu_lane_rx #(
       .CFG (CFG)
     ) u_lane_rx (
-      .lane_clk   (lane_clk[l]),
-      .lane_rst_n (lane_rst_n[l]),
-      .lane_valid (lane_valid[l]),
-      .lane_data  (lane_data[l]),
-      .lane_gray  (lane_gray[l]),
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lane_cfg   (lane_cfg),
-      .fec_mode   (fec_mode_q),
-      .fec_marker (marker_cfg.table_m[FEC_LANES-1:0]),
-      .fec_restart(fec_restart[l]),
-      .blk_valid  (rx_valid[l]),
-      .blk        (rx_blk[l]),
-      .blk_lock   (blk_lock[l]),
-      .hdr_err    (stat.hdr_err[l])
+      .lane_clk      (lane_clk[l]),
+      .lane_rst_n    (lane_rst_n[l]),
+      .lane_valid    (lane_valid[l]),
+      .lane_data     (lane_data[l]),
+      .lane_gray     (lane_gray[l]),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lane_cfg      (lane_cfg),
+      .fec_mode      (mode_q),
+      .restart       (restart_q),
+      .fec_marker    (marker_cfg.table_m[FEC_LANES-1:0]),
+      .fec_restart   (fec_restart[l]),
+      .fec_mode_seen (fec_mode_seen[l]),
+      .blk_valid     (rx_valid[l]),
+      .blk           (rx_blk[l]),
+      .blk_lock      (blk_lock[l]),
+      .hdr_err       (stat.hdr_err[l])
     );
 
     mtsu_marker_lock #(
@@ -113,7 +126,9 @@ module mtsu_port
       .clk         (clk),
       .rst_n       (rst_n),
       .marker_cfg  (marker_cfg),
-      .fec_mode    (fec_mode_q),
+      .fec_mode    (mode_q),
+      .restart     (restart_q),
+      .interval    (interval_q),
       .in_valid    (rx_valid[l]),
       .in_blk      (rx_blk[l]),
       .blk_lock    (blk_lock[l]),
@@ -140,7 +155,7 @@ module mtsu_port
       .gray_jump (evt.gray_jump[l])
     );
 
-    assign stat.fec_lock[l]     = fec_mode_q && blk_lock[l][0];
+    assign stat.fec_lock[l]     = mode_q && blk_lock[l][0];
     assign stat.trk_acquired[l] = trk[l].acquired;
     assign stat.trk_degraded[l] = trk[l].degraded;
   end
@@ -161,9 +176,10 @@ module mtsu_port
     .round_open  (round_open)
   );
 
-  assign stat.blk_lock = blk_lock;
-  assign stat.map      = ml_map;
-  assign stat.fec_mode = fec_mode_q;
+  assign stat.blk_lock         = blk_lock;
+  assign stat.map              = ml_map;
+  assign stat.fec_mode         = mode_q;
+  assign stat.interval_rounded = interval_rounded_q;
 
   // ==========================================================================
   // Deskew and decode
@@ -184,8 +200,9 @@ module mtsu_port
     .clk       (clk),
     .rst_n     (rst_n),
     .enable    (port_cfg.enable),
-    .fec_mode  (fec_mode_q),
-    .interval  (marker_cfg.interval),
+    .fec_mode  (mode_q),
+    .restart   (restart_q),
+    .interval  (interval_q),
     .in_valid  (ml_valid),
     .in_blk    (ml_blk),
     .map       (ml_map),
@@ -224,8 +241,8 @@ module mtsu_port
     end
   end
 
-  assign dec_clear          = mode_change || port_fault || (aligned_q && !aligned);
-  assign evt.fec_align_loss = fec_mode_q && aligned_q && !aligned;
+  assign dec_clear          = restart_q || port_fault || (aligned_q && !aligned);
+  assign evt.fec_align_loss = mode_q && aligned_q && !aligned;
 
   if (CFG.fec != 0) begin : g_fec
     mtsu_fec_dec #(
@@ -235,7 +252,7 @@ module mtsu_port
       .rst_n     (rst_n),
       .clear     (dec_clear),
       .fec_cfg   (fec_cfg),
-      .row_valid (row_valid && fec_mode_q),
+      .row_valid (row_valid && mode_q),
       .row       (row),
       .out_valid (fec_valid),
       .out_ready (fec_ready),
@@ -279,7 +296,8 @@ module mtsu_port
     .in_valid    (dsk_valid),
     .in_ready    (dsk_ready),
     .in_word     (dsk_word),
-    .fec_mode    (fec_mode_q),
+    .fec_mode    (mode_q),
+    .restart     (restart_q),
     .fec_valid   (fec_valid),
     .fec_ready   (fec_ready),
     .fec_word    (fec_word),
@@ -308,7 +326,8 @@ module mtsu_port
     .clk           (clk),
     .rst_n         (rst_n),
     .port_cfg      (port_cfg),
-    .fec_mode      (fec_mode_q),
+    .fec_mode      (mode_q),
+    .restart       (restart_q),
     .hist          (hist),
     .trk           (trk),
     .trk_reacq     (trk_reacq),
@@ -350,5 +369,48 @@ module mtsu_port
   );
 
   assign evt.perr = dsk_perr | fo_perr | dec_perr;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // two settings handshakes (one already in flight), each within 8 lane and 3 core cycles
+  localparam int MODE_SEEN_CYCLES = 32;
+  localparam int SETTLE_W = $clog2(MODE_SEEN_CYCLES + 1);
+
+  // Core cycles since the last restart, per lane. A lane in reset resends its
+  // settings when it leaves it, so its reset starts the count again.
+  logic [LANES-1:0][SETTLE_W-1:0] settle_q;
+
+  // verilator lint_off SYNCASYNCNET
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (restart_q || !lane_rst_n[l]) begin
+          settle_q[l] <= SETTLE_W'(1);
+        end else if (int'(settle_q[l]) < MODE_SEEN_CYCLES) begin
+          settle_q[l] <= settle_q[l] + 1'b1;
+        end
+      end
+    end
+  end
+  // verilator lint_on SYNCASYNCNET
+
+  a_restart_on_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> restart_q == ((mode_q != $past(mode_q)) || (interval_q != $past(interval_q))));
+
+  a_interval_fec :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_q |-> interval_q[1:0] == 2'b00);
+
+  for (genvar l = 0; l < LANES; l++) begin : g_mode_check
+    a_lane_mode_seen :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !restart_q && int'(settle_q[l]) >= MODE_SEEN_CYCLES |-> fec_mode_seen[l] == mode_q);
+  end
+`endif
 
 endmodule
