@@ -20,8 +20,10 @@ module mtsu_lane_rx
   input  logic                                    rst_n,
   input  lane_cfg_t                               lane_cfg,
   input  logic                                    fec_mode,
+  input  logic                                    restart,
   input  logic      [FEC_LANES-1:0][MARKER_W-1:0] fec_marker,
   input  logic                                    fec_restart,
+  output logic                                    fec_mode_seen,
   output logic                                    blk_valid,
   output lane_blk_t                               blk,
   output logic      [    SLOTS-1:0]               blk_lock,
@@ -120,18 +122,26 @@ module mtsu_lane_rx
 
   lane_set_t set_in;
   lane_set_t cfg_hold_q;
+  logic      restart_hold_q;
+  logic      restart_wait_q;
+  logic      epoch_core_q;
   logic      mode_core;
+  logic      mode_seen_q;
   logic      req_q;
   logic      sent_q;
   logic      ack_q;
   logic      ack_core;
   logic      cfg_idle;
+  logic      restart_due;
+  logic      send;
 
   assign mode_core         = FEC_BUILD && fec_mode;
   assign set_in.cfg        = lane_cfg;
   assign set_in.fec_mode   = mode_core;
   assign set_in.fec_marker = FEC_BUILD ? fec_marker : '0;
   assign cfg_idle          = (req_q == ack_core);
+  assign restart_due       = restart || restart_wait_q;
+  assign send              = cfg_idle && (!sent_q || restart_due || set_in != cfg_hold_q);
 
   mtsu_sync u_sync_ack (
     .clk  (clk),
@@ -141,18 +151,39 @@ module mtsu_lane_rx
   );
 
   // Resend after every reset, because the lane side may still hold the
-  // settings of an earlier core session.
+  // settings of an earlier core session. A restart that meets a request in
+  // flight waits for the acknowledge and then goes out with the settings of
+  // that cycle, so the lane always ends on the last setting.
   always_ff @(posedge clk or negedge link_core_rst_n) begin
     if (!link_core_rst_n) begin
-      cfg_hold_q <= SET_DEFAULT;
-      req_q      <= 1'b0;
-      sent_q     <= 1'b0;
-    end else if (cfg_idle && (!sent_q || set_in != cfg_hold_q)) begin
-      cfg_hold_q <= set_in;
-      req_q      <= !req_q;
-      sent_q     <= 1'b1;
+      cfg_hold_q     <= SET_DEFAULT;
+      restart_hold_q <= 1'b0;
+      restart_wait_q <= 1'b0;
+      epoch_core_q   <= 1'b0;
+      req_q          <= 1'b0;
+      sent_q         <= 1'b0;
+    end else begin
+      if (send) begin
+        cfg_hold_q     <= set_in;
+        restart_hold_q <= restart_due;
+        epoch_core_q   <= epoch_core_q ^ restart_due;
+        req_q          <= !req_q;
+        sent_q         <= 1'b1;
+      end
+      restart_wait_q <= restart_due && !send;
     end
   end
+
+  // the lane acknowledges only once the held settings are applied
+  always_ff @(posedge clk or negedge link_core_rst_n) begin
+    if (!link_core_rst_n) begin
+      mode_seen_q <= 1'b0;
+    end else if (cfg_idle && sent_q) begin
+      mode_seen_q <= cfg_hold_q.fec_mode;
+    end
+  end
+
+  assign fec_mode_seen = mode_seen_q;
 
   // ==========================================================================
   // Settings handshake, lane side
@@ -161,12 +192,15 @@ module mtsu_lane_rx
   logic                   req_lane;
   logic      [SLOT_W-1:0] slot;
   logic                   pend_q;
+  logic                   restart_pend_q;
+  logic                   epoch_q;
   lane_act_t              cfg_pend_q;
   lane_act_t              cfg_act_q;
   logic                   window_end;
   logic                   take;
   logic                   apply;
-  logic                   mode_switch;
+  logic                   restart_apply;
+  logic                   pcs_clear;
   logic                   fec_act;
 
   mtsu_sync u_sync_req (
@@ -176,27 +210,36 @@ module mtsu_lane_rx
     .q    (req_lane)
   );
 
-  assign take        = (req_lane != ack_q);
-  assign window_end  = (slot == LAST_SLOT);
-  assign apply       = pend_q && window_end;
-  assign mode_switch = apply && (cfg_pend_q.fec_mode != cfg_act_q.fec_mode);
-  assign fec_act     = FEC_BUILD && cfg_act_q.fec_mode;
+  assign take          = (req_lane != ack_q) && !pend_q;
+  assign window_end    = (slot == LAST_SLOT);
+  assign apply         = pend_q && window_end;
+  assign restart_apply = apply && restart_pend_q;
+  assign fec_act       = FEC_BUILD && cfg_act_q.fec_mode;
+
+  // The block gearbox is idle in RS-FEC mode, so clearing it at every apply
+  // in that mode only matters on entry, where it drops PCS lock at once.
+  assign pcs_clear     = apply && cfg_pend_q.fec_mode;
 
   always_ff @(posedge lane_clk or negedge link_lane_rst_n) begin
     if (!link_lane_rst_n) begin
-      ack_q      <= 1'b0;
-      pend_q     <= 1'b0;
-      cfg_pend_q <= ACT_DEFAULT;
+      ack_q          <= 1'b0;
+      pend_q         <= 1'b0;
+      restart_pend_q <= 1'b0;
+      epoch_q        <= 1'b0;
+      cfg_pend_q     <= ACT_DEFAULT;
     end else begin
-      // cfg_hold_q has been stable since the request toggled, so it is
-      // sampled here without a synchronizer
+      // cfg_hold_q and restart_hold_q have been stable since the request
+      // toggled, so they are sampled here without a synchronizer
       if (take) begin
-        ack_q               <= req_lane;
         pend_q              <= 1'b1;
+        restart_pend_q      <= restart_hold_q;
         cfg_pend_q.cfg      <= cfg_hold_q.cfg;
         cfg_pend_q.fec_mode <= cfg_hold_q.fec_mode;
-      end else if (window_end) begin
-        pend_q <= 1'b0;
+      end else if (apply) begin
+        ack_q          <= !ack_q;
+        pend_q         <= 1'b0;
+        restart_pend_q <= 1'b0;
+        epoch_q        <= epoch_q ^ restart_pend_q;
       end
     end
   end
@@ -211,53 +254,53 @@ module mtsu_lane_rx
   end
 
   // ==========================================================================
-  // FEC restart crossing
+  // Search request crossing
   // ==========================================================================
 
   // Pulses that arrive while a request is in flight are merged into one
-  // more request, so every pulse is followed by a restart in the lane.
-  logic restart_req_q;
-  logic restart_pend_q;
-  logic restart_ack_q;
-  logic restart_ack_core;
-  logic restart_req_lane;
-  logic restart_idle;
-  logic restart;
+  // more request, so every pulse is followed by a new search in the lane.
+  logic search_req_q;
+  logic search_pend_q;
+  logic search_ack_q;
+  logic search_ack_core;
+  logic search_req_lane;
+  logic search_idle;
+  logic search_again;
 
-  assign restart_idle = (restart_req_q == restart_ack_core);
-  assign restart      = (restart_req_lane != restart_ack_q);
+  assign search_idle  = (search_req_q == search_ack_core);
+  assign search_again = (search_req_lane != search_ack_q);
 
-  mtsu_sync u_sync_restart_ack (
+  mtsu_sync u_sync_search_ack (
     .clk  (clk),
     .rst_n(link_core_rst_n),
-    .d    (restart_ack_q),
-    .q    (restart_ack_core)
+    .d    (search_ack_q),
+    .q    (search_ack_core)
   );
 
   always_ff @(posedge clk or negedge link_core_rst_n) begin
     if (!link_core_rst_n) begin
-      restart_req_q  <= 1'b0;
-      restart_pend_q <= 1'b0;
-    end else if (restart_idle && (restart_pend_q || fec_restart)) begin
-      restart_req_q  <= !restart_req_q;
-      restart_pend_q <= 1'b0;
+      search_req_q  <= 1'b0;
+      search_pend_q <= 1'b0;
+    end else if (search_idle && (search_pend_q || fec_restart)) begin
+      search_req_q  <= !search_req_q;
+      search_pend_q <= 1'b0;
     end else if (fec_restart) begin
-      restart_pend_q <= 1'b1;
+      search_pend_q <= 1'b1;
     end
   end
 
-  mtsu_sync u_sync_restart_req (
+  mtsu_sync u_sync_search_req (
     .clk  (lane_clk),
     .rst_n(link_lane_rst_n),
-    .d    (restart_req_q),
-    .q    (restart_req_lane)
+    .d    (search_req_q),
+    .q    (search_req_lane)
   );
 
   always_ff @(posedge lane_clk or negedge link_lane_rst_n) begin
     if (!link_lane_rst_n) begin
-      restart_ack_q <= 1'b0;
+      search_ack_q <= 1'b0;
     end else begin
-      restart_ack_q <= restart_req_lane;
+      search_ack_q <= search_req_lane;
     end
   end
 
@@ -292,7 +335,7 @@ module mtsu_lane_rx
   mtsu_lane_gearbox u_gearbox (
     .clk        (lane_clk),
     .rst_n      (lane_side_rst_n),
-    .clear      (mode_switch),
+    .clear      (pcs_clear),
     .lane_cfg   (cfg_act_q.cfg),
     .slot       (slot),
     .slot_valid (slot_valid && !fec_act),
@@ -349,7 +392,7 @@ module mtsu_lane_rx
     mtsu_lane_fec_gearbox u_chunk (
       .clk      (lane_clk),
       .rst_n    (lane_side_rst_n),
-      .clear    (!fec_act || mode_switch || restart),
+      .clear    (!fec_act || restart_apply || search_again),
       .in_valid (search_valid),
       .in_word  (search_word),
       .in_cycle (search_cycle),
@@ -369,10 +412,13 @@ module mtsu_lane_rx
   // Block crossing
   // ==========================================================================
 
-  // Every entry carries the mode it was formed in, and the core side drops
-  // entries of the other mode, which are left over from a mode change.
+  // Every entry carries the mode and restart epoch it was formed in. The
+  // core side drops entries of another mode or epoch, and every entry from a
+  // restart pulse on until the restart has been sent, so nothing formed
+  // before the lane applied a restart is delivered after it.
   typedef struct packed {
     logic      fec;
+    logic      epoch;
     lane_blk_t blk;
   } fifo_word_t;
 
@@ -384,9 +430,10 @@ module mtsu_lane_rx
   logic       blk_valid_q;
   lane_blk_t  blk_q;
 
-  assign fifo_wvalid    = fec_act ? fec_valid : gb_valid;
-  assign fifo_wdata.fec = fec_act;
-  assign fifo_wdata.blk = fec_act ? fec_blk : gb_blk;
+  assign fifo_wvalid      = fec_act ? fec_valid : gb_valid;
+  assign fifo_wdata.fec   = fec_act;
+  assign fifo_wdata.epoch = epoch_q;
+  assign fifo_wdata.blk   = fec_act ? fec_blk : gb_blk;
 
   mtsu_cdc_fifo #(
     .WIDTH($bits(fifo_word_t)),
@@ -408,7 +455,8 @@ module mtsu_lane_rx
     if (!link_core_rst_n) begin
       blk_valid_q <= 1'b0;
     end else begin
-      blk_valid_q <= fifo_valid && (fifo_rdata.fec == mode_core);
+      blk_valid_q <= fifo_valid && (fifo_rdata.fec == mode_core) &&
+        (fifo_rdata.epoch == epoch_core_q) && !restart_due;
     end
   end
 
@@ -429,8 +477,8 @@ module mtsu_lane_rx
   logic [SLOTS-1:0][HCNT_W-1:0] hdr_err_q;
   logic [SLOTS-1:0]             lock_lane;
 
-  // Both lock sources are registers cleared at the mode switch and held
-  // clear in the other mode, so the OR cannot glitch.
+  // Both lock sources are registers cleared on entry to the other mode and
+  // held clear in it, so the OR cannot glitch.
   assign lock_lane = gb_lock | SLOTS'(fec_lock);
 
   mtsu_sync #(
@@ -475,10 +523,22 @@ module mtsu_lane_rx
     !(fec_lock && (gb_lock != '0)));
   a_fec_lock_mode: assert property (@(posedge lane_clk) disable iff (!lane_side_rst_n)
     fec_lock |-> fec_act);
-  a_restart_once: assert property (@(posedge lane_clk) disable iff (!link_lane_rst_n || !lane_rst_n)
-    restart |=> !restart);
-  a_restart_toggle: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
-    $changed(restart_req_q) |-> $past(restart_idle));
+  a_search_once: assert property (@(posedge lane_clk) disable iff (!link_lane_rst_n || !lane_rst_n)
+    search_again |=> !search_again);
+  a_search_toggle: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
+    $changed(search_req_q) |-> $past(search_idle));
+  a_restart_kept: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
+    restart && !send |=> restart_wait_q);
+  a_restart_sent: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
+    restart_wait_q && cfg_idle |-> send);
+  a_restart_held: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
+    send |=> restart_hold_q == $past(restart_due));
+  a_restart_apply_once: assert property (@(posedge lane_clk) disable iff (!link_lane_rst_n || !lane_rst_n)
+    restart_apply |=> !restart_apply);
+  a_pend_in_flight: assert property (@(posedge lane_clk) disable iff (!link_lane_rst_n || !lane_rst_n)
+    pend_q |-> req_lane != ack_q);
+  a_mode_seen: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
+    cfg_idle && sent_q |=> fec_mode_seen == $past(cfg_hold_q.fec_mode));
   a_gray_step: assert property (@(posedge lane_clk) disable iff (!lane_side_rst_n)
     $past(lane_side_rst_n) |-> $countones(gray_q ^ $past(gray_q)) == 1);
   a_cfg_stable: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
@@ -487,6 +547,8 @@ module mtsu_lane_rx
     $changed(req_q) |-> $past(cfg_idle));
   a_take_once: assert property (@(posedge lane_clk) disable iff (!link_lane_rst_n || !lane_rst_n)
     take |=> !take);
+  a_restart_cut: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
+    restart |=> !blk_valid);
   a_blk_known: assert property (@(posedge clk) disable iff (!link_core_rst_n || !rst_n)
     blk_valid |-> !$isunknown(blk));
   a_no_blk_in_reset: assert property (@(posedge clk)

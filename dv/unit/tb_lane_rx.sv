@@ -15,6 +15,7 @@ module tb;
   localparam real LANE_NOMINAL = 64.0 / 25.78125;
   localparam int WATCHDOG = 2_000_000;
   localparam int LOCK_TIMEOUT = 40_000;
+  localparam int SEEN_LIMIT = 40;
   localparam int CYCLES = 1 << CYCLE_W;
   localparam int BLOCK_SPAN = SLOTS * (BLOCK_W - 1);
   localparam int VALID_DRAIN = 60;
@@ -88,8 +89,10 @@ module tb;
   logic      [  CYCLE_W-1:0]               lane_gray;
   lane_cfg_t                               lane_cfg = LANE_CFG_DEFAULT;
   logic                                    fec_mode = 1'b0;
+  logic                                    restart = 1'b0;
   logic      [FEC_LANES-1:0][MARKER_W-1:0] fec_marker = '0;
   logic                                    fec_restart = 1'b0;
+  logic                                    fec_mode_seen;
   logic                                    blk_valid;
   lane_blk_t                               blk;
   logic      [    SLOTS-1:0]               blk_lock;
@@ -98,21 +101,23 @@ module tb;
   mtsu_lane_rx #(
     .CFG(CFG_DEFAULT)
   ) dut (
-    .lane_clk   (lane_clk),
-    .lane_rst_n (lane_rst_n),
-    .lane_valid (lane_valid),
-    .lane_data  (lane_data),
-    .lane_gray  (lane_gray),
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .lane_cfg   (lane_cfg),
-    .fec_mode   (fec_mode),
-    .fec_marker (fec_marker),
-    .fec_restart(fec_restart),
-    .blk_valid  (blk_valid),
-    .blk        (blk),
-    .blk_lock   (blk_lock),
-    .hdr_err    (hdr_err)
+    .lane_clk     (lane_clk),
+    .lane_rst_n   (lane_rst_n),
+    .lane_valid   (lane_valid),
+    .lane_data    (lane_data),
+    .lane_gray    (lane_gray),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lane_cfg     (lane_cfg),
+    .fec_mode     (fec_mode),
+    .restart      (restart),
+    .fec_marker   (fec_marker),
+    .fec_restart  (fec_restart),
+    .fec_mode_seen(fec_mode_seen),
+    .blk_valid    (blk_valid),
+    .blk          (blk),
+    .blk_lock     (blk_lock),
+    .hdr_err      (hdr_err)
   );
 
   // ==========================================================================
@@ -507,6 +512,20 @@ module tb;
     seen_unlock |= ~blk_lock;
   end
 
+  // the applied mode returns to the core within two handshakes
+  int seen_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !lane_rst_n || fec_mode_seen == fec_mode) begin
+      seen_wait = 0;
+    end else begin
+      seen_wait++;
+      if (seen_wait > SEEN_LIMIT) begin
+        fail($sformatf("fec_mode_seen %b differs from fec_mode", fec_mode_seen));
+      end
+    end
+  end
+
   // ==========================================================================
   // Test steps
   // ==========================================================================
@@ -648,6 +667,33 @@ module tb;
     @(posedge clk);
     if (blk_valid) begin
       fail($sformatf("%s: block valid in the first cycle", step));
+    end
+  endtask
+
+  // one restart pulse, or two a few core cycles apart
+  task automatic port_restart(input bit twice, input string step);
+    quiet();
+    for (int pulse = 0; pulse <= int'(twice); pulse++) begin
+      core_cycles_wait(pulse * (1 + rand_below(8)));
+      restart = 1'b1;
+      core_cycles_wait(1);
+      restart = 1'b0;
+      for (int l = 0; l < SLOTS; l++) begin
+        gap_ok[l] = 1'b1;
+      end
+    end
+    core_cycles_wait(1);
+    if (blk_valid) begin
+      fail($sformatf("%s: block delivered after the restart pulse", step));
+    end
+    core_cycles_wait(200);
+    if (blk_lock != '1) begin
+      fail($sformatf("%s: lock %b", step, blk_lock));
+    end
+    for (int l = 0; l < SLOTS; l++) begin
+      if (gap_ok[l]) begin
+        fail($sformatf("%s: lane %0d delivered nothing after the restart", step, l));
+      end
     end
   endtask
 
@@ -815,15 +861,21 @@ module tb;
     // RS-FEC restart and mode change
     // ------------------------------------------------------------------------
 
-    // a restart pulse has no effect in PCS mode
+    // a search request has no effect in PCS mode
     fec_restart = 1'b1;
     core_cycles_wait(1);
     fec_restart = 1'b0;
     lane_cycles_wait(100);
     if (blk_lock != '1) begin
-      fail($sformatf("restart pulse in PCS mode: lock %b", blk_lock));
+      fail($sformatf("search request in PCS mode: lock %b", blk_lock));
     end
-    steady_errors(1000, "after a restart pulse in PCS mode");
+    steady_errors(1000, "after a search request in PCS mode");
+
+    // A port restart in PCS mode, as on an interval change, keeps block
+    // lock. The blocks in flight are dropped and the lanes go on in lock.
+    port_restart(1'b0, "port restart in PCS mode");
+    port_restart(1'b1, "two port restarts in PCS mode");
+    steady_errors(1000, "after port restarts in PCS mode");
 
     // RS-FEC mode drops every slot and finds no marker in a PCS stream
     for (int e = 0; e < FEC_LANES; e++) begin
@@ -831,7 +883,9 @@ module tb;
     end
     seen_unlock = '0;
     fec_mode    = 1'b1;
+    restart     = 1'b1;
     core_cycles_wait(1);
+    restart = 1'b0;
     expect_no_blocks = 1'b1;
     model_reset_all(1'b0);
     lane_cycles_wait(2000);
@@ -839,7 +893,9 @@ module tb;
       fail($sformatf("RS-FEC mode: lock %b, header errors not hidden", blk_lock));
     end
     fec_mode = 1'b0;
+    restart  = 1'b1;
     core_cycles_wait(1);
+    restart          = 1'b0;
     expect_no_blocks = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_lane[s] = -1;

@@ -114,8 +114,10 @@ module tb_lane_rx_fec;
   logic      [  CYCLE_W-1:0]               lane_gray;
   lane_cfg_t                               lane_cfg = LANE_CFG_DEFAULT;
   logic                                    fec_mode = 1'b0;
+  logic                                    restart = 1'b0;
   logic      [FEC_LANES-1:0][MARKER_W-1:0] fec_marker;
   logic                                    fec_restart = 1'b0;
+  logic                                    fec_mode_seen;
   logic                                    blk_valid;
   lane_blk_t                               blk;
   logic      [    SLOTS-1:0]               blk_lock;
@@ -124,21 +126,23 @@ module tb_lane_rx_fec;
   mtsu_lane_rx #(
     .CFG(CFG_DEFAULT)
   ) dut (
-    .lane_clk   (lane_clk),
-    .lane_rst_n (lane_rst_n),
-    .lane_valid (lane_valid),
-    .lane_data  (lane_data),
-    .lane_gray  (lane_gray),
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .lane_cfg   (lane_cfg),
-    .fec_mode   (fec_mode),
-    .fec_marker (fec_marker),
-    .fec_restart(fec_restart),
-    .blk_valid  (blk_valid),
-    .blk        (blk),
-    .blk_lock   (blk_lock),
-    .hdr_err    (hdr_err)
+    .lane_clk     (lane_clk),
+    .lane_rst_n   (lane_rst_n),
+    .lane_valid   (lane_valid),
+    .lane_data    (lane_data),
+    .lane_gray    (lane_gray),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lane_cfg     (lane_cfg),
+    .fec_mode     (fec_mode),
+    .restart      (restart),
+    .fec_marker   (fec_marker),
+    .fec_restart  (fec_restart),
+    .fec_mode_seen(fec_mode_seen),
+    .blk_valid    (blk_valid),
+    .blk          (blk),
+    .blk_lock     (blk_lock),
+    .hdr_err      (hdr_err)
   );
 
   // ==========================================================================
@@ -617,7 +621,7 @@ module tb_lane_rx_fec;
     mid_interval();
     exp_from  = gen_n;
     exp_state = EXP_LOCK;
-    fec_mode  = 1'b1;
+    change_mode(1'b1);
     expect_lock("mode change to RS-FEC");
     lane_cycles_wait(4 * cw_per_marker * LANE_BITS / SER_W);
 
@@ -662,10 +666,7 @@ module tb_lane_rx_fec;
     // ------------------------------------------------------------------------
 
     mid_interval();
-    @(posedge clk);
-    #(0.1);
-    fec_mode = 1'b0;
-    core_cycles_wait(1);
+    change_mode(1'b0);
     exp_state = EXP_NONE;
     expect_unlock("mode change to PCS");
     lane_cycles_wait(2 * cw_per_marker * LANE_BITS / SER_W);
@@ -675,7 +676,7 @@ module tb_lane_rx_fec;
     mid_interval();
     exp_from  = gen_n;
     exp_state = EXP_LOCK;
-    fec_mode  = 1'b1;
+    change_mode(1'b1);
     expect_lock("mode change back to RS-FEC");
 
     // ------------------------------------------------------------------------
@@ -735,10 +736,116 @@ module tb_lane_rx_fec;
       end
     end
 
+    port_restarts();
+
     $display("%0d locks, %0d chunks checked, %0d bit offsets, %0d markers sent", lock_count,
              chunk_count, offsets_covered, marker_starts.size());
     $display("TEST PASSED");
     $finish;
   end
+
+  // ==========================================================================
+  // Port restarts
+  // ==========================================================================
+
+  localparam int SEEN_LIMIT = 40;
+
+  // the applied mode returns to the core within two handshakes
+  int seen_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !lane_rst_n || fec_mode_seen == fec_mode) begin
+      seen_wait = 0;
+    end else begin
+      seen_wait++;
+      if (seen_wait > SEEN_LIMIT) begin
+        fail($sformatf("fec_mode_seen %b differs from fec_mode", fec_mode_seen));
+      end
+    end
+  end
+
+  // the port's mode and restart change at one core edge
+  task automatic change_mode(input logic mode);
+    @(posedge clk);
+    #(0.1);
+    fec_mode = mode;
+    restart  = 1'b1;
+    @(posedge clk);
+    #(0.1);
+    restart = 1'b0;
+  endtask
+
+  task automatic expect_seen(input logic mode, input string step);
+    if (fec_mode_seen !== mode) begin
+      fail($sformatf("%s: fec_mode_seen %b, expected %b", step, fec_mode_seen, mode));
+    end
+  endtask
+
+  // Restarts with the mode kept, as on an interval change, and pairs a few
+  // core cycles apart, the second arriving while the first is in flight.
+  // No chunk may follow a restart pulse until the lane has locked again, and
+  // the lane must end in the mode of the second pulse.
+  task automatic port_restarts();
+    for (int i = 0; i < 4; i++) begin
+      mid_interval();
+      change_mode(1'b1);
+      exp_state = EXP_NONE;
+      expect_unlock($sformatf("port restart %0d", i));
+      expect_seen(1'b1, "port restart");
+      exp_from  = gen_n;
+      exp_state = EXP_LOCK;
+      expect_lock($sformatf("port restart %0d", i));
+    end
+
+    for (int i = 0; i < 4; i++) begin
+      mid_interval();
+      change_mode(1'b1);
+      exp_state = EXP_NONE;
+      core_cycles_wait(1 + rand_below(8));
+      change_mode(1'b1);
+      expect_unlock($sformatf("two port restarts %0d", i));
+      expect_seen(1'b1, "two port restarts");
+      exp_from  = gen_n;
+      exp_state = EXP_LOCK;
+      expect_lock($sformatf("two port restarts %0d", i));
+    end
+
+    // to PCS mode and straight back
+    for (int i = 0; i < 4; i++) begin
+      mid_interval();
+      change_mode(1'b0);
+      exp_state = EXP_NONE;
+      core_cycles_wait(rand_below(8));
+      change_mode(1'b1);
+      expect_unlock($sformatf("PCS mode and back %0d", i));
+      expect_seen(1'b1, "PCS mode and back");
+      exp_from  = gen_n;
+      exp_state = EXP_LOCK;
+      expect_lock($sformatf("PCS mode and back %0d", i));
+    end
+
+    // to RS-FEC mode and straight back, which must leave the lane in PCS mode
+    mid_interval();
+    change_mode(1'b0);
+    exp_state = EXP_NONE;
+    expect_unlock("PCS mode");
+    for (int i = 0; i < 4; i++) begin
+      mid_interval();
+      change_mode(1'b1);
+      core_cycles_wait(rand_below(8));
+      change_mode(1'b0);
+      core_cycles_wait(SEEN_LIMIT);
+      expect_seen(1'b0, "RS-FEC mode and back");
+      lane_cycles_wait(2 * cw_per_marker * LANE_BITS / SER_W);
+      if (blk_lock != '0) begin
+        fail($sformatf("RS-FEC mode and back %0d: lock %b in PCS mode", i, blk_lock));
+      end
+    end
+    mid_interval();
+    exp_from  = gen_n;
+    exp_state = EXP_LOCK;
+    change_mode(1'b1);
+    expect_lock("RS-FEC mode after the pairs");
+  endtask
 
 endmodule
