@@ -17,6 +17,7 @@ module mtsu_pcs_decode
   input  logic      fault,
 
   input  logic      fec_mode,
+  input  logic      restart,
   input  logic      fec_valid,
   output logic      fec_ready,
   input  fec_word_t fec_word,
@@ -75,29 +76,34 @@ module mtsu_pcs_decode
   // ==========================================================================
 
   logic run_q;
+  logic pcs_run;
+  logic fec_run;
   logic abort;
   logic aligned_q;
-  logic fec_mode_q;
   logic fec_on_q;
+  logic restart_q;
 
-  // The mode is sampled a cycle before it is applied, so the port's input
-  // delay stays off the abort path.
+  // mode and restart registered together, off the port's input delay
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q      <= 1'b0;
-      aligned_q  <= 1'b0;
-      fec_mode_q <= 1'b0;
-      fec_on_q   <= 1'b0;
+      run_q     <= 1'b0;
+      aligned_q <= 1'b0;
+      fec_on_q  <= 1'b0;
+      restart_q <= 1'b0;
     end else begin
-      run_q      <= 1'b1;
-      aligned_q  <= aligned;
-      fec_mode_q <= (CFG.fec != 0) && fec_mode;
-      fec_on_q   <= fec_mode_q;
+      run_q     <= 1'b1;
+      aligned_q <= aligned;
+      fec_on_q  <= (CFG.fec != 0) && fec_mode;
+      restart_q <= restart;
     end
   end
 
-  // a mode change restarts the stream like a port fault
-  assign abort = fault || (aligned_q && !aligned) || (fec_on_q != fec_mode_q);
+  assign abort   = fault || (aligned_q && !aligned) || restart_q;
+
+  // Neither input is ready in the cycle of a restart's abort, because a word
+  // taken then would be flushed with the old stream.
+  assign pcs_run = run_q && !restart_q && !fec_on_q;
+  assign fec_run = run_q && !restart_q && fec_on_q;
 
   // ==========================================================================
   // PCS input
@@ -146,7 +152,7 @@ module mtsu_pcs_decode
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (abort),
-      .enable      (run_q && fec_on_q),
+      .enable      (fec_run),
       .in_valid    (fec_valid),
       .in_ready    (fec_ready),
       .in_word     (fec_word),
@@ -185,7 +191,7 @@ module mtsu_pcs_decode
 
     // the RS-FEC inputs are idle in a build without it
     logic unused_fec;
-    assign unused_fec = ^{fec_valid, fec_word, fec_mrk_valid, fec_mrk, fec_out_ready};
+    assign unused_fec = ^{fec_valid, fec_word, fec_mrk_valid, fec_mrk, fec_out_ready, fec_run};
   end
 
   // ==========================================================================
@@ -201,7 +207,7 @@ module mtsu_pcs_decode
   entry_t head;
   logic   pop;
 
-  assign in_ready      = run_q && !fec_on_q && fifo_in_ready;
+  assign in_ready      = pcs_run && fifo_in_ready;
   assign fec_out_ready = fifo_in_ready;
   assign fifo_in_valid = fec_on_q ? fec_out_valid : (in_valid && in_ready);
   assign fifo_in       = fec_on_q ? fec_entry : pcs_entry;
@@ -651,6 +657,15 @@ module mtsu_pcs_decode
 
   a_one_input :
   assert property (@(posedge clk) disable iff (!rst_n) !(in_ready && fec_ready));
+
+  // verilog_format: off
+  a_mode_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> fec_on_q == ((CFG.fec != 0) && $past(fec_mode)) && restart_q == $past(restart));
+  // verilog_format: on
+
+  a_restart_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_q |-> !in_ready && !fec_ready);
 
   a_fec_input_idle :
   assert property (@(posedge clk) disable iff (!rst_n) fec_on_q |-> !in_ready);

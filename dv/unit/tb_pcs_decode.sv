@@ -44,6 +44,7 @@ module tb_pcs_decode;
   logic       blk_err;
   logic       cancel;
   logic       fec_mode;
+  logic       restart;
   logic       fec_valid;
   logic       fec_ready;
   fec_word_t  fec_word;
@@ -59,6 +60,7 @@ module tb_pcs_decode;
     .aligned      (aligned),
     .fault        (fault),
     .fec_mode     (fec_mode),
+    .restart      (restart),
     .fec_valid    (fec_valid),
     .fec_ready    (fec_ready),
     .fec_word     (fec_word),
@@ -1005,6 +1007,25 @@ module tb_pcs_decode;
     pause = 0;
   endtask
 
+  // a restart with the mode kept, as on a change of the marker interval
+  int unsigned restarts = 0;
+
+  task automatic restart_open_frame();
+    while (!ref_open || in_valid || fec_valid) begin
+      @(negedge clk);
+      pause = ref_open;
+    end
+    pause = 1;
+    drain_outputs();
+    ref_abort();
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    @(negedge clk);
+    pause = 0;
+    restarts++;
+  endtask
+
   int unsigned mode_changes = 0;
   int unsigned seed;
   int unsigned stray_words_lost;
@@ -1023,10 +1044,12 @@ module tb_pcs_decode;
     tb_fec   = to_fec;
     fec_gen  = to_fec;
     fec_mode = to_fec;
+    restart  = 1'b1;
     stim_q.delete();
     fstim_q.delete();
     @(negedge clk);
-    pause = 0;
+    restart = 1'b0;
+    pause   = 0;
     mode_changes++;
   endtask
 
@@ -1046,6 +1069,8 @@ module tb_pcs_decode;
     abort_open_frame(1);
     wait_fec_words(200);
     abort_open_frame(0);
+    wait_fec_words(200);
+    restart_open_frame();
     wait_fec_words(200);
 
     // reset in mid-traffic, with the transcoder stage, FIFO and decode stage full
@@ -1067,7 +1092,7 @@ module tb_pcs_decode;
       end
     end
     if (unknown_seen == 0 || noflag_seen == 0 || err_in_frame == 0 || fec_stalls == 0 ||
-        mrk_ok == 0 || mode_changes != 2) begin
+        mrk_ok == 0 || mode_changes != 2 || restarts == 0) begin
       fail("an RS-FEC case was not reached");
     end
     $display("unknown nibbles %0d, no control flag %0d, marked words in frames %0d", unknown_seen,
@@ -1086,6 +1111,7 @@ module tb_pcs_decode;
     in_valid         = 1'b0;
     in_word          = '0;
     fec_mode         = 1'b0;
+    restart          = 1'b0;
     fec_valid        = 1'b0;
     fec_word         = '0;
     fec_mrk_valid    = 1'b0;
@@ -1109,6 +1135,8 @@ module tb_pcs_decode;
       abort_open_frame(1);
       wait_rounds(50);
       abort_open_frame(0);
+      wait_rounds(50);
+      restart_open_frame();
       wait_rounds(50);
 
       // reset in mid-traffic, the driver keeps offering its word
@@ -1134,7 +1162,8 @@ module tb_pcs_decode;
            exp_mrks.size()
            ));
     end
-    if (cancels_seen == 0 || errs_seen == 0 || blk_err_count == 0 || split_cycles == 0) begin
+    if (cancels_seen == 0 || errs_seen == 0 || blk_err_count == 0 || split_cycles == 0 ||
+        restarts == 0) begin
       fail("a case was not reached");
     end
     // one pulse or more for each word with stray blocks, and at most one per block

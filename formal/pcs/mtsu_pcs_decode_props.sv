@@ -13,7 +13,9 @@ module mtsu_pcs_decode_props
     input logic      in_valid,
     input dsk_word_t in_word,
     input logic      aligned,
-    input logic      fault
+    input logic      fault,
+    input logic      fec_mode,
+    input logic      restart
 `endif
 );
 
@@ -25,6 +27,8 @@ module mtsu_pcs_decode_props
   dsk_word_t in_word;
   logic      aligned;
   logic      fault;
+  logic      fec_mode;
+  logic      restart;
 `endif
 
   // ==========================================================================
@@ -42,27 +46,28 @@ module mtsu_pcs_decode_props
   logic       cancel;
 
   mtsu_pcs_decode u_decode (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (in_valid),
-      .in_ready   (in_ready),
-      .in_word    (in_word),
-      .fec_mode   (1'b0),
-      .fec_valid  (1'b0),
-      .fec_ready  (),
-      .fec_word   ('0),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (in_valid),
+      .in_ready     (in_ready),
+      .in_word      (in_word),
+      .fec_mode     (fec_mode),
+      .restart      (restart),
+      .fec_valid    (1'b0),
+      .fec_ready    (),
+      .fec_word     ('0),
       .fec_mrk_valid(1'b0),
-      .fec_mrk    ('0),
-      .aligned    (aligned),
-      .fault      (fault),
-      .start_valid(start_valid),
-      .start      (start),
-      .mrk_valid  (mrk_valid),
-      .mrk        (mrk),
-      .out_valid  (out_valid),
-      .out        (out),
-      .blk_err    (blk_err),
-      .cancel     (cancel)
+      .fec_mrk      ('0),
+      .aligned      (aligned),
+      .fault        (fault),
+      .start_valid  (start_valid),
+      .start        (start),
+      .mrk_valid    (mrk_valid),
+      .mrk          (mrk),
+      .out_valid    (out_valid),
+      .out          (out),
+      .blk_err      (blk_err),
+      .cancel       (cancel)
   );
 
   // ==========================================================================
@@ -75,6 +80,8 @@ module mtsu_pcs_decode_props
   logic                   bytes_q;
   logic [      NUM_W-1:0] num_q;
   logic                   aligned_q;
+  logic                   mode_q;
+  logic                   restart_q;
   logic                   abort_q;
   logic                   open_next;
   logic                   bytes_next;
@@ -112,13 +119,17 @@ module mtsu_pcs_decode_props
       bytes_q   <= 1'b0;
       num_q     <= '0;
       aligned_q <= 1'b0;
+      mode_q    <= 1'b0;
+      restart_q <= 1'b0;
       abort_q   <= 1'b0;
     end else begin
       open_q    <= open_next;
       bytes_q   <= bytes_next;
       num_q     <= num_q + NUM_W'(start_valid);
       aligned_q <= aligned;
-      abort_q   <= fault || (aligned_q && !aligned);
+      mode_q    <= fec_mode;
+      restart_q <= restart;
+      abort_q   <= fault || (aligned_q && !aligned) || restart_q;
     end
   end
 
@@ -135,6 +146,10 @@ module mtsu_pcs_decode_props
 
   f_reset_first :
   assume property (@(posedge clk) !init_q || !rst_n);
+
+  // the port restarts with every change of mode
+  f_mode_restart :
+  assume property (@(posedge clk) !rst_n || (fec_mode == mode_q) || restart);
 
   // framing
   f_eof_open :
@@ -162,6 +177,10 @@ module mtsu_pcs_decode_props
   f_start_num :
   assert property (@(posedge clk)
     !rst_n || !start_valid || ((start.num == num_q) && (out.sof_num == num_q)));
+
+  // no word is taken into a restart's flush
+  f_restart_ready :
+  assert property (@(posedge clk) !rst_n || !restart_q || !in_ready);
 `else
   // framing
   a_eof_open :
@@ -191,6 +210,10 @@ module mtsu_pcs_decode_props
   assert property (@(posedge clk) disable iff (!rst_n)
     start_valid |-> start.num == num_q && out.sof_num == num_q);
 
+  // no word is taken into a restart's flush
+  a_restart_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_q |-> !in_ready);
+
   // ==========================================================================
   // Random stimulus
   // ==========================================================================
@@ -205,6 +228,7 @@ module mtsu_pcs_decode_props
   logic                held;
   int                  frames = 0;
   int                  aborts = 0;
+  int                  restarts = 0;
 
   function automatic logic [PAYLOAD_W-1:0] pick_block(output logic [HDR_W-1:0] hdr);
     logic [PAYLOAD_W-1:0] payload;
@@ -276,6 +300,9 @@ module mtsu_pcs_decode_props
     if (rst_n && abort_q) begin
       aborts++;
     end
+    if (rst_n && restart) begin
+      restarts++;
+    end
   end
 
   // The copy follows the decoder input, which flushes its buffer and clears
@@ -287,7 +314,7 @@ module mtsu_pcs_decode_props
       held    <= 1'b0;
     end else begin
       held <= in_valid && !in_ready;
-      if (fault || (aligned_q && !aligned)) begin
+      if (fault || (aligned_q && !aligned) || restart_q) begin
         history <= '0;
       end else if (in_valid && in_ready && !in_word.marker) begin
         history <= TAP_LONG'({in_word.blk[3].blk.payload, in_word.blk[2].blk.payload} >>
@@ -302,6 +329,8 @@ module mtsu_pcs_decode_props
     in_word  = '0;
     aligned  = 1'b0;
     fault    = 1'b0;
+    fec_mode = 1'b0;
+    restart  = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -309,16 +338,26 @@ module mtsu_pcs_decode_props
       rst_n   = ($urandom_range(1999) != 0);
       fault   = ($urandom_range(399) == 0);
       aligned = aligned ? ($urandom_range(499) != 0) : ($urandom_range(9) == 0);
+
+      // RS-FEC mode has no input here and only stalls the stream
+      restart = ($urandom_range(299) == 0);
+      if (restart && ($urandom_range(3) == 0)) begin
+        fec_mode = !fec_mode;
+      end
+      if (!rst_n) begin
+        fec_mode = 1'b0;
+      end
       if (!held || !rst_n) begin
         in_valid = ($urandom_range(99) < 85);
         in_word  = pick_word(history);
       end
     end
     @(negedge clk);
-    if ((frames == 0) || (aborts == 0)) begin
-      $error("no frame or no abort was seen");
+    if ((frames == 0) || (aborts == 0) || (restarts == 0)) begin
+      $error("no frame, abort or restart was seen");
     end
-    $display("mtsu_pcs_decode_props: %0d starts, %0d aborts", frames, aborts);
+    $display("mtsu_pcs_decode_props: %0d starts, %0d aborts, %0d restarts", frames, aborts,
+             restarts);
     $finish;
   end
 `endif
