@@ -15,6 +15,7 @@ module mtsu_stamp
   input logic                  aligned,
   input logic                  fault,
   input logic                  fec_mode,
+  input logic                  restart,
 
   input logic       start_valid,
   input start_rec_t start,
@@ -70,27 +71,26 @@ module mtsu_stamp
   // Offset clear events
   // ==========================================================================
 
-  // A change of mode restarts the port, so it clears like a fault. The mode
-  // is registered first and clears one cycle late, which keeps the input off
-  // the clear fanout and switches the mode in the cycle of the clear.
+  // Mode and restart are registered together, off the clear fanout, so the
+  // clear comes in the first cycle of the new mode.
   logic aligned_q;
   logic fec_mode_q;
-  logic fec_mode_prev_q;
+  logic restart_q;
   logic clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aligned_q       <= 1'b0;
-      fec_mode_q      <= 1'b0;
-      fec_mode_prev_q <= 1'b0;
+      aligned_q  <= 1'b0;
+      fec_mode_q <= 1'b0;
+      restart_q  <= 1'b0;
     end else begin
-      aligned_q       <= aligned;
-      fec_mode_q      <= fec_mode;
-      fec_mode_prev_q <= fec_mode_q;
+      aligned_q  <= aligned;
+      fec_mode_q <= fec_mode;
+      restart_q  <= restart;
     end
   end
 
-  assign clear = fault || (aligned != aligned_q) || (fec_mode_q != fec_mode_prev_q) || (|trk_reacq);
+  assign clear = fault || (aligned != aligned_q) || restart_q || (|trk_reacq);
 
   // ==========================================================================
   // Start records
@@ -537,6 +537,9 @@ module mtsu_stamp
   ));
   /* verilator lint_on SYNCASYNCNET */
   /* verilator lint_on TICKCOUNT */
+  a_mode_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> fec_mode_q == $past(fec_mode) && restart_q == $past(restart));
   a_offsets_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> !offsets_valid && offset == '0);
   a_marker_queue_room :

@@ -64,6 +64,7 @@ module tb;
   logic                                  aligned;
   logic                                  fault;
   logic                                  fec_mode;
+  logic                                  restart;
   logic                                  start_valid;
   start_rec_t                            start;
   logic                                  mrk_valid;
@@ -85,6 +86,7 @@ module tb;
     .aligned      (aligned),
     .fault        (fault),
     .fec_mode     (fec_mode),
+    .restart      (restart),
     .start_valid  (start_valid),
     .start        (start),
     .mrk_valid    (mrk_valid),
@@ -104,6 +106,7 @@ module tb;
   real                         start_prob = 0.0;
   logic                        aligned_set = 1'b1;
   logic                        req_fault = 1'b0;
+  logic                        req_restart = 1'b0;
   logic                        mid_fault_done = 1'b0;
   int                          req_reacq = -1;
   logic                        req_step = 1'b0;
@@ -538,6 +541,7 @@ module tb;
   int     n_fec_edge = 0;
   int     n_fec_sets = 0;
   int     n_mode_clear = 0;
+  int     n_restart_clear = 0;
   longint max_err_fec = 0;
   int     errors = 0;
   longint max_err = 0;
@@ -1074,6 +1078,7 @@ module tb;
   logic in_reset = 1'b1;
   logic aligned_prev = 1'b0;
   logic fec_prev = 1'b0;
+  logic restart_prev = 1'b0;
 
   always @(posedge clk) begin
     // outputs of the cycle that just ended
@@ -1105,6 +1110,7 @@ module tb;
     start_valid <= 1'b0;
     mrk_valid   <= 1'b0;
     fault       <= 1'b0;
+    restart     <= 1'b0;
     trk_reacq   <= '0;
 
     if (reset_left > 0) begin
@@ -1199,16 +1205,25 @@ module tb;
         in_reset     = 1'b0;
         aligned_prev = 1'b0;
         fec_prev     = 1'b0;
+        restart_prev = 1'b0;
       end
       aligned <= aligned_set;
       if (aligned_set != aligned_prev) note_clear();
       aligned_prev = aligned_set;
+      // The port restarts with every change of mode, and alone on a change
+      // of the marker interval. The unit registers the restart, so it
+      // clears as a fault of the next cycle would.
+      if (restart_prev) note_clear();
       fec_mode <= fec_set;
+      restart  <= (fec_set != fec_prev) || req_restart;
       if (fec_set != fec_prev) begin
-        note_clear();
         n_mode_clear++;
+      end else if (req_restart) begin
+        n_restart_clear++;
       end
-      fec_prev = fec_set;
+      restart_prev = (fec_set != fec_prev) || req_restart;
+      fec_prev     = fec_set;
+      req_restart  = 1'b0;
       // a start record in the cycle of the fault
       if (req_fault) begin
         item_t it;
@@ -1351,6 +1366,7 @@ module tb;
     aligned      = 1'b0;
     fault        = 1'b0;
     fec_mode     = 1'b0;
+    restart      = 1'b0;
     start_valid  = 1'b0;
     start        = '0;
     mrk_valid    = 1'b0;
@@ -1397,8 +1413,10 @@ module tb;
     lane_acq[1] = 1'b1;
     wait_cycles(700);
 
-    // port fault, marker parity error
+    // port fault, restart with the mode kept, marker parity error
     req_fault = 1'b1;
+    wait_cycles(400);
+    req_restart = 1'b1;
     wait_cycles(400);
     perr_word = 2;
     wait_cycles(700);
@@ -1580,6 +1598,10 @@ module tb;
     perr_lane = int'($urandom % FEC_LANES);
     wait_cycles(1200);
 
+    // restart with the mode kept
+    req_restart = 1'b1;
+    wait_cycles(500);
+
     // degraded tracker on another FEC lane
     quiet_point();
     lane_deg[fperm[2]] = 1'b1;
@@ -1624,6 +1646,7 @@ module tb;
     if (n_fec_edge < 4) fail("too few valid stamps at the first and last codeword bit");
     if (n_fec_sets < 5) fail("too few RS-FEC marker codewords");
     if (n_mode_clear != 2) fail("mode changes were not both made");
+    if (n_restart_clear != 2) fail("restarts with the mode kept were not both made");
 
     $display("stamps %0d: valid %0d, degraded %0d, invalid %0d", n_stamps, n_valid, n_degraded,
              n_invalid);
