@@ -44,21 +44,25 @@ module mtsu_port
   logic             fec_mode;
   logic             fec_mode_q;
   logic             mode_change;
+  logic             restart_q;
   logic             dec_restart;
   logic [LANES-1:0] fec_restart;
   logic [LANES-1:0] ml_drop;
 
   assign fec_mode = (CFG.fec != 0) && fec_cfg.enable;
 
+  assign mode_change = fec_mode != fec_mode_q;
+
+  // restart_q is high in the first cycle of the new mode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fec_mode_q <= 1'b0;
+      restart_q  <= 1'b0;
     end else begin
       fec_mode_q <= fec_mode;
+      restart_q  <= mode_change;
     end
   end
-
-  assign mode_change = fec_mode != fec_mode_q;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -71,6 +75,7 @@ module mtsu_port
   // ==========================================================================
 
   logic [LANES-1:0][CYCLE_W-1:0]       lane_gray;
+  logic [LANES-1:0]                    fec_mode_seen;
   logic [LANES-1:0]                    rx_valid;
   lane_blk_t [LANES-1:0]               rx_blk;
   logic [LANES-1:0][SLOTS-1:0]         blk_lock;
@@ -99,8 +104,10 @@ module mtsu_port
       .rst_n      (rst_n),
       .lane_cfg   (lane_cfg),
       .fec_mode   (fec_mode_q),
+      .restart    (restart_q),
       .fec_marker (marker_cfg.table_m[FEC_LANES-1:0]),
       .fec_restart(fec_restart[l]),
+      .fec_mode_seen(fec_mode_seen[l]),
       .blk_valid  (rx_valid[l]),
       .blk        (rx_blk[l]),
       .blk_lock   (blk_lock[l]),
@@ -280,6 +287,7 @@ module mtsu_port
     .in_ready    (dsk_ready),
     .in_word     (dsk_word),
     .fec_mode    (fec_mode_q),
+    .restart     (restart_q),
     .fec_valid   (fec_valid),
     .fec_ready   (fec_ready),
     .fec_word    (fec_word),
@@ -309,6 +317,7 @@ module mtsu_port
     .rst_n         (rst_n),
     .port_cfg      (port_cfg),
     .fec_mode      (fec_mode_q),
+    .restart       (restart_q),
     .hist          (hist),
     .trk           (trk),
     .trk_reacq     (trk_reacq),
@@ -350,5 +359,18 @@ module mtsu_port
   );
 
   assign evt.perr = dsk_perr | fo_perr | dec_perr;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  for (genvar l = 0; l < LANES; l++) begin : g_assert_lane
+    a_lane_mode: assert property (@(posedge clk) disable iff (!rst_n)
+      rx_valid[l] |-> fec_mode_seen[l] == fec_mode_q);
+  end
+  // verilog_format: on
+`endif
 
 endmodule
