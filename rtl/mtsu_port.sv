@@ -410,6 +410,9 @@ module mtsu_port
     a_lane_mode_seen :
     assert property (@(posedge clk) disable iff (!rst_n)
       !restart_q && int'(settle_q[l]) >= MODE_SEEN_CYCLES |-> fec_mode_seen[l] == mode_q);
+
+    a_lane_mode :
+    assert property (@(posedge clk) disable iff (!rst_n) rx_valid[l] |-> fec_mode_seen[l] == mode_q);
   end
 `endif
 
