@@ -30,7 +30,7 @@ module mtsu_pcs_decode
   output mrk_word_t  mrk,
   output logic       out_valid,
   output dec_word_t  out,
-  output logic       blk_err,
+  output logic [BLK_ERR_W-1:0] blk_err,
   output logic       cancel
 );
 
@@ -438,6 +438,7 @@ module mtsu_pcs_decode
   logic [WORD_BLOCKS-1:0] starts;
   logic [WORD_BLOCKS-1:0] dv;
   logic [WORD_BLOCKS-1:0] stray;
+  logic [  BLK_ERR_W-1:0] stray_count;
 
   logic                   eof;
   logic [  BLK_IDX_W-1:0] eof_blk;
@@ -471,6 +472,13 @@ module mtsu_pcs_decode
       if (in_part[i]) begin
         open_run = starts[i] || (open_run && !closes[i]);
       end
+    end
+  end
+
+  always_comb begin
+    stray_count = '0;
+    for (int i = 0; i < WORD_BLOCKS; i++) begin
+      stray_count += BLK_ERR_W'(stray[i]);
     end
   end
 
@@ -560,13 +568,13 @@ module mtsu_pcs_decode
       out_valid   <= 1'b0;
       start_valid <= 1'b0;
       mrk_valid   <= 1'b0;
-      blk_err     <= 1'b0;
+      blk_err     <= '0;
       cancel      <= 1'b0;
     end else begin
       out_valid   <= abort ? abort_eof : frame_word;
       start_valid <= !abort && sof;
       mrk_valid   <= !abort && dec_valid_q && dec_marker_q;
-      blk_err     <= !abort && (|stray);
+      blk_err     <= abort ? '0 : stray_count;
       cancel      <= abort ? (abort_eof && !bytes_q) : (eof && !close_bytes);
     end
   end

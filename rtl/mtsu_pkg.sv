@@ -671,11 +671,14 @@ package mtsu_pkg;
     logic                                       interval_rounded;
   } port_stat_t;
 
+  // error blocks outside frames in one decoded word, 0 to 4
+  localparam int BLK_ERR_W = $clog2(WORD_BLOCKS + 1);
+
   typedef struct packed {
     logic [LANES-1:0][SLOTS-1:0] mismatch;
     logic [LANES-1:0]            gray_jump;
     logic                        port_fault;
-    logic                        blk_err;
+    logic [BLK_ERR_W-1:0]        blk_err;
     logic                        frame;
     logic                        frame_err;
     logic                        drop;

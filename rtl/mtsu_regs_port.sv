@@ -61,6 +61,7 @@ module mtsu_regs_port
   localparam int SKEW_WORDS = PCS_LANES / 4;
   localparam int EVENTS = 11;
   localparam int COUNTERS = SLOT_COUNT + LANES + EVENTS;
+  localparam int BANK_COUNTERS = COUNTERS - 1;
   localparam int CNT_IDX_W = $clog2(COUNTERS);
   localparam int CNT_SLOTS = 2 ** CNT_IDX_W;
   localparam int LANE_IDX_W = 5;
@@ -79,6 +80,13 @@ module mtsu_regs_port
   localparam int C_RESYNC = C_EVENT + 7;
   localparam int C_PERR = C_EVENT + 8;
   localparam int C_FCS_ERR = C_EVENT + 10;
+
+  // BLK_ERR_CNT has an accumulator of its own, and the bank holds the others
+  localparam int C_BLK_ERR = C_EVENT + 1;
+
+  function automatic int bank_index(input int c);
+    return (c > C_BLK_ERR) ? c - 1 : c;
+  endfunction
 
   localparam int FEC_CODEWORD_COUNTERS = 2;
 
@@ -164,9 +172,9 @@ module mtsu_regs_port
 
   // Events are registered before they count, so an event in the cycle of a
   // read's address handshake is not in the value that read returns.
-  logic [COUNTERS-1:0]            event_q;
-  logic [COUNTERS-1:0][CNT_W-1:0] count;
-  logic [COUNTERS-1:0]            event_in;
+  logic [BANK_COUNTERS-1:0]            event_q;
+  logic [BANK_COUNTERS-1:0][CNT_W-1:0] count;
+  logic [BANK_COUNTERS-1:0]            event_in;
 
   assign event_in = {
     port_evt.fcs_err,
@@ -178,7 +186,6 @@ module mtsu_regs_port
     port_evt.drop,
     port_evt.frame_err,
     port_evt.frame,
-    port_evt.blk_err,
     port_evt.port_fault,
     port_evt.gray_jump,
     port_evt.mismatch
@@ -193,13 +200,28 @@ module mtsu_regs_port
   end
 
   mtsu_count_bank #(
-      .COUNTERS(COUNTERS)
+      .COUNTERS(BANK_COUNTERS)
   ) u_count (
       .clk  (clk),
       .rst_n(rst_n),
       .step (event_q),
       .count(count)
   );
+
+  // A decoded word holds up to four error blocks, so BLK_ERR_CNT is a plain
+  // accumulator, registered like the bank's events before it counts.
+  logic [BLK_ERR_W-1:0] blk_err_q;
+  logic [    CNT_W-1:0] blk_err_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_err_q       <= '0;
+      blk_err_count_q <= '0;
+    end else begin
+      blk_err_q       <= port_evt.blk_err;
+      blk_err_count_q <= blk_err_count_q + CNT_W'(blk_err_q);
+    end
+  end
 
   // ==========================================================================
   // RS-FEC counters
@@ -252,12 +274,12 @@ module mtsu_regs_port
   // ==========================================================================
 
   always_comb begin
-    irq_set[IRQ_FAULT]     = event_q[C_FAULT];
-    irq_set[IRQ_DROP]      = event_q[C_DROP];
-    irq_set[IRQ_PERR]      = event_q[C_PERR];
+    irq_set[IRQ_FAULT]     = event_q[bank_index(C_FAULT)];
+    irq_set[IRQ_DROP]      = event_q[bank_index(C_DROP)];
+    irq_set[IRQ_PERR]      = event_q[bank_index(C_PERR)];
     irq_set[IRQ_GRAY]      = |event_q[C_GRAY+:LANES];
-    irq_set[IRQ_RESYNC]    = event_q[C_RESYNC];
-    irq_set[IRQ_FCS]       = event_q[C_FCS_ERR];
+    irq_set[IRQ_RESYNC]    = event_q[bank_index(C_RESYNC)];
+    irq_set[IRQ_FCS]       = event_q[bank_index(C_FCS_ERR)];
     irq_set[IRQ_UNCORR]    = fec_uncorr_q;
     irq_set[IRQ_FEC_ALIGN] = fec_align_loss_q;
   end
@@ -302,7 +324,7 @@ module mtsu_regs_port
       skew[j] = port_stat.skew[j*4+:4];
     end
     for (int c = 0; c < COUNTERS; c++) begin
-      count_rd[c] = count[c];
+      count_rd[c] = (c == C_BLK_ERR) ? blk_err_count_q : count[bank_index(c)];
     end
   end
 
@@ -397,9 +419,17 @@ module mtsu_regs_port
   assert property (@(posedge clk) disable iff (!rst_n) !$past(wr_en) |-> $stable(cfg_q));
   a_fcs_err_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    port_evt.fcs_err |=> irq_set[IRQ_FCS] ##1 count[C_FCS_ERR] == $past(
-      count[C_FCS_ERR]
+    port_evt.fcs_err |=> irq_set[IRQ_FCS] ##1 count[bank_index(
+      C_FCS_ERR
+  )] == $past(
+      count[bank_index(C_FCS_ERR)]
   ) + 1'b1);
+  a_blk_err_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 blk_err_count_q == $past(
+      blk_err_count_q
+  ) + CNT_W'($past(
+      port_evt.blk_err, 2
+  )));
   if (!FEC) begin : g_no_fec_check
     a_fec_ctrl_zero :
     assert property (@(posedge clk) disable iff (!rst_n) fec_q == '0);

@@ -41,7 +41,7 @@ module tb_pcs_decode;
   mrk_word_t  mrk;
   logic       out_valid;
   dec_word_t  out;
-  logic       blk_err;
+  logic [BLK_ERR_W-1:0] blk_err;
   logic       cancel;
   logic       fec_mode;
   logic       restart;
@@ -1166,8 +1166,9 @@ module tb_pcs_decode;
         restarts == 0) begin
       fail("a case was not reached");
     end
-    // one pulse or more for each word with stray blocks, and at most one per block
-    if (blk_err_count > ref_strays || blk_err_count < ref_stray_words - stray_words_lost) begin
+    // one count for each stray block, less those of the words lost in a reset
+    if (blk_err_count > ref_strays ||
+        blk_err_count < ref_strays - WORD_BLOCKS * stray_words_lost) begin
       fail($sformatf(
            "%0d block errors for %0d stray blocks in %0d words",
            blk_err_count,

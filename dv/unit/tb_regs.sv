@@ -527,6 +527,9 @@ module tb;
         for (int b = 0; b < $bits(port_evt_t); b++) begin
           evt_draw[b] = ($urandom_range(evt_rate - 1) == 0);
         end
+        // a decoded word holds at most four error blocks
+        evt_draw.blk_err = ($urandom_range(evt_rate - 1) == 0) ?
+            BLK_ERR_W'($urandom_range(1, WORD_BLOCKS)) : '0;
         evt[p] <= evt_draw;
       end else if (evt_was_random) begin
         evt[p] <= '0;
@@ -841,12 +844,14 @@ module tb;
           evt[p].drop,
           evt[p].frame_err,
           evt[p].frame,
-          evt[p].blk_err,
+          1'b0,
           evt[p].port_fault,
           evt[p].gray_jump,
           evt[p].mismatch
         };
         for (int c = 0; c < 35; c++) if (evt_vec[c]) cnt[p][c]++;
+        // BLK_ERR_CNT, counter 25, adds the error blocks of the word
+        cnt[p][25] += evt[p].blk_err;
         if (evt[p].fec.done && evt[p].fec.corrected) cnt[p][35]++;
         if (evt[p].fec.done && evt[p].fec.uncorrectable) cnt[p][36]++;
         if (evt[p].fec.done) for (int x = 0; x < 4; x++) cnt[p][37+x] += evt[p].fec.sym[x];

@@ -42,7 +42,7 @@ module mtsu_pcs_decode_props
   mrk_word_t  mrk;
   logic       out_valid;
   dec_word_t  out;
-  logic       blk_err;
+  logic [BLK_ERR_W-1:0] blk_err;
   logic       cancel;
 
   mtsu_pcs_decode u_decode (
