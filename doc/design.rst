@@ -108,7 +108,7 @@ locked slots. ``marker_seen`` pulses when a locked slot passes its marker.
 round and holds it for (deskew depth + 3) x 8 core cycles, which bounds the
 fast relock of section 4.2.
 
-The marker interval (``marker_cfg.interval``) is the number of blocks per PCS
+The marker interval (``interval``, section 3.13) is the number of blocks per PCS
 lane from one marker to the next, so ``interval - 1`` blocks lie between two
 markers. It must be at least 256 and more than twice the deskew depth plus 8.
 
@@ -312,9 +312,9 @@ instant cannot be mapped.
 ----------------
 
 In RS-FEC mode the port's units exchange the following, with the types of
-``mtsu_pkg``. Each unit takes ``fec_mode``, the port's applied FEC_CTRL.ENABLE
-in the core domain, which is low in a build with ``cfg.fec`` zero. A change
-of ``fec_mode`` is a port restart (interface specification, section 10.1).
+``mtsu_pkg``. Each unit takes ``fec_mode`` and ``restart`` of section 3.13,
+and a change of ``fec_mode`` is a port restart (interface specification,
+section 10.1).
 
 ======================== ================================= ==================================================
 From and to              Signals                           Meaning
@@ -366,6 +366,65 @@ equation solver, which passes ``fec_key_t`` (the locator Λ and evaluator Ω,
 order. The search passes up to seven ``fec_fix_t`` corrections per codeword,
 with the symbol position in transmission order, to the codeword buffer
 before the codeword's first row leaves it.
+
+3.13 Mode, interval and restart
+-------------------------------
+
+``mtsu_port`` registers the port's mode and marker interval once, and every
+unit of the port takes these two registers and one restart pulse. No unit
+reads FEC_CTRL.ENABLE or MARKER_INTERVAL itself or keeps a detector of its
+own. The three signals are given in the following table.
+
+=============== ======= ===================================================
+Signal          Reset   Value
+=============== ======= ===================================================
+``fec_mode``    0       FEC_CTRL.ENABLE, held low in a build with
+                        ``cfg.fec`` zero
+``interval``    16384   MARKER_INTERVAL, with bits 1:0 cleared while
+                        FEC_CTRL.ENABLE is set
+``restart``     0       High for one cycle, the first in which
+                        ``fec_mode`` or ``interval`` shows a new value
+=============== ======= ===================================================
+
+The reset value of ``interval`` is that of MARKER_INTERVAL, so leaving reset
+does not restart the port. A write of MARKER_INTERVAL that rounds to the same
+``interval`` in RS-FEC mode leaves ``restart`` low. FEC_STATUS.INTERVAL_ROUNDED
+is registered with ``fec_mode`` and is set while the port is in RS-FEC mode
+and MARKER_INTERVAL bits 1:0 are not zero.
+
+A unit that registers ``fec_mode`` for timing registers ``restart`` with it or
+acts on ``restart`` at the edge where its copy changes, and asserts that its
+copy equals the port's register one cycle earlier. The following table gives
+what each unit does on ``restart``. The latency is counted in core clock edges
+from the end of the restart cycle to the first cycle that shows the effect.
+
+==================== ======== ==================================================
+Unit                 Latency  Effect of ``restart``
+==================== ======== ==================================================
+``mtsu_lane_rx``     up to 28 In RS-FEC mode the FEC lane lock drops and the
+                              search starts again once the handshake has
+                              applied the new mode, within 15 cycles unless a
+                              handshake was in flight
+``mtsu_marker_lock`` 1        Every slot of every engine leaves marker lock, and
+                              no ``drop`` pulses
+``mtsu_deskew``      2        ``aligned`` falls without a fault, and the window,
+                              the readers, ``skew`` and the chunk rings are
+                              cleared
+``mtsu_fec_dec``     1        The codewords in flight are dropped (``clear``)
+``mtsu_pcs_decode``  2        The open frame ends with ``eof_err`` or is
+                              cancelled and the stream is flushed. Neither
+                              input is ready in the cycle before.
+``mtsu_stamp``       2        The offset set is cleared, so later stamps are
+                              invalid until a complete set is measured
+==================== ======== ==================================================
+
+Every lane front end applies the new mode over its settings handshake, and
+reports the mode it has applied on ``fec_mode_seen`` in the core domain. A
+handshake takes at most 8 lane cycles and 3 core cycles (14 core cycles from
+the request), and a restart may have to wait for one handshake in flight, so
+``mtsu_port`` asserts that ``fec_mode_seen`` of every lane equals
+``fec_mode`` from 32 core cycles after a restart, a core reset or the end of
+that lane's reset until the next restart, while the lane clock runs.
 
 4. Units
 ========
@@ -720,7 +779,7 @@ block as the expected marker position, and a count of consecutive
 mismatches. A block is a marker by content when it is a control block whose
 M0 to M2 equal a table entry and whose M4 to M6 are their complement. The
 BIP bytes are not checked. The lock rules are given in the following table, where the interval
-is ``marker_cfg.interval`` and a block at the expected position is the
+is the port's ``interval`` and a block at the expected position is the
 interval-th block after the previous marker of that slot.
 
 ============================================== =================================================
@@ -745,7 +804,7 @@ Locked slot, data block at expected position   Slip, lock dropped at that block,
 Locked slot, own marker anywhere else          Slip, lock dropped at that block, ``marker`` set,
                                                candidate for that lane, count restarts
 ``blk_lock[s]`` low                            Slot cleared at the next edge
-``marker_cfg.interval`` changes                Every slot cleared at the next edge
+``restart``                                    Every slot cleared at the next edge
 ============================================== =================================================
 
 A locked slot marks the block at its expected position unless it is a data
@@ -764,8 +823,12 @@ displaced marker by the usual rules.
 An unlocked slot marks a block by content. ``map`` and ``held`` come from the
 slot registers and change at the same edge as the ``out_blk`` of the block
 that caused the change. ``held`` is the OR of the one-hot lane numbers of the
-locked slots. A change of the interval register clears every lock because
-the expected positions were counted against the old value.
+locked slots. A restart clears every lock in both modes, because the expected
+positions were counted against the old interval or mode. The engine keeps
+its own register of ``fec_mode`` and takes ``restart`` and ``interval``
+straight from the port's registers. The restart therefore falls in the last
+cycle of the old mode in the engine, and the slots clear at the edge where its
+mode register and the expected position change.
 
 ``mtsu_marker_round`` raises ``round_open`` at the edge after the first
 ``marker_seen`` of any engine of the port while it is low, and holds it for
@@ -820,8 +883,8 @@ Fourth consecutive mismatch                    Lock dropped, ``drop`` pulses
 Locked slot, own marker anywhere else          No action, and ``marker`` clear
 Candidate at its expected position, no marker  Candidate dropped, ``drop`` pulses
 ``blk_lock[0]`` low                            Slot cleared, no ``drop``
-``fec_mode`` changes                           Every slot cleared at the next edge, in both
-                                               directions
+``restart``                                    Every slot cleared at the next edge, no
+                                               ``drop``
 ============================================== =================================================
 
 Chunks have no sync header, so the slip rules of PCS mode do not apply, and
@@ -830,17 +893,18 @@ end cannot see such a slip, so ``drop`` asks the port to restart its search
 through ``fec_restart``. A candidate that misses its second marker shows that
 the front end locked on a false or displaced marker, and without ``drop``
 it would stay locked with no marker ever seen. A loss of ``blk_lock[0]`` or
-a mode change needs no ``drop``, because the front end is already searching.
-``fec_mode`` is registered in the engine, so a change is seen one cycle
-after it reaches the input.
+a restart needs no ``drop``, because the front end is already searching.
 
-The engine synthesizes to 2,930 cells with the RS-FEC compare, against 2,565
-without it in the same run. The worst core-clock slack is +25 ps at 1.74 ns,
-on the interval x 5 sum, which is formed from ``marker_cfg.interval`` with
-half a cycle of input delay.
+The engine synthesizes to 2,873 cells with the RS-FEC compare. The worst
+core-clock slack of the unit alone is +3 ps at 1.74 ns, on the interval x 5
+sum, because the unit run gives ``interval`` half a cycle of input delay. In
+the port ``interval`` comes straight from a register.
 
 ``dv/unit/tb_marker_lock.sv`` checks that ``drop`` never pulses in PCS mode
-and that every slot locks again after a short spell of RS-FEC mode.
+and that every slot locks again after a short spell of RS-FEC mode. It
+raises ``restart`` with every new mode and interval, as the port does, and
+leaves the interval field of ``marker_cfg`` at zero, so every lock shows that
+the engine counts against ``interval``.
 ``dv/unit/tb_marker_lock_fec.sv`` runs four engines and the round window in
 RS-FEC mode on chunk streams of its own, each physical lane carrying a
 random FEC lane (a new assignment after every mode change) with marker
@@ -1011,14 +1075,29 @@ cycles, so the occupancy of the earliest ring stays within D + 3. A ring can
 gain at most one entry per cycle and the fault takes two cycles to act, so
 no ring overflows its D + 8 entries before the fault.
 
-4.3.7 Enable and reset
-~~~~~~~~~~~~~~~~~~~~~~
+4.3.7 Enable, restart and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With ``enable`` low the port does not align, and an aligned port drops
 ``aligned`` without a fault. Blocks are still written, so the rings keep
 their latest markers. The core reset clears all control state, including
 the ring pointers, ages and the window. ``out_valid``, ``aligned`` and
 ``fault`` are low in reset and in the first cycle after it.
+
+``restart`` and ``fec_mode`` are registered together, and the rings, the
+aligner and both readers take the mode one register later, so their mode
+changes at the edge that ends their restart cycle. The write enable is then
+decided a cycle ahead from the port's own ``fec_mode`` and ``restart``. In
+the restart cycle the unit drops alignment without a fault, clears the
+window, both readers, ``skew`` and the age and occupancy of the chunk rings,
+returns the write pointer of ring 0 to address 0, and drops the block or
+chunk written in that cycle. The other ring state is left as it is, because
+no ring is read after a restart before it has written a marker after it, so
+no entry written before the restart is delivered. ``aligned`` is low from
+the second clock edge after ``restart``. Marker lock drops its locks on the
+same pulse, so the port aligns again on the first marker round or codeword
+after the lanes lock again. A restart follows a new interval in PCS mode as
+well, although only the row reader uses the interval.
 
 4.3.8 RS-FEC mode
 ~~~~~~~~~~~~~~~~~
@@ -1085,18 +1164,10 @@ the ring size cover the two cycles that the fault takes to act. The other
 causes of section 4.3.6 apply with FEC lanes in place of PCS lanes, and a
 lane's lock or FEC lane is read from slot 0 of the map.
 
-``fec_mode`` is registered twice. When the two registers differ the unit
-restarts for one cycle. It drops alignment without a fault, clears the
-window, both readers, ``skew`` and the age and occupancy of the chunk rings,
-returns the write pointer of ring 0 to address 0, and drops the chunk or
-block written in that cycle. The other ring state is left as it is, because
-no ring is read after a restart before it has written a marker after it, so
-no entry written before the restart is delivered. ``aligned`` is low from
-the second clock edge after ``fec_mode`` changes. Marker lock drops its
-locks on the same change, so the new mode aligns on the first marker round
-or codeword after the lanes lock again. In a build with ``cfg.fec`` zero the
-mode registers are tied low, ``fec_mode`` and ``interval`` are ignored,
-``row_valid`` is low and the row reader and chunk rings are not built.
+A change of mode always comes with a restart (section 4.3.7). In a build
+with ``cfg.fec`` zero the mode registers are tied low, ``fec_mode`` and
+``interval`` are ignored, ``row_valid`` is low and the row reader and chunk
+rings are not built.
 
 4.3.9 Ports
 ~~~~~~~~~~~
@@ -1109,8 +1180,9 @@ Port        Dir    Type             Description
 clk         in     logic            Core clock
 rst_n       in     logic            Core reset, active low
 enable      in     logic            Port enable
-fec_mode    in     logic            RS-FEC mode, a change restarts the unit
-interval    in     logic [15:0]     Marker interval register, in blocks
+fec_mode    in     logic            RS-FEC mode (section 3.13)
+restart     in     logic            Port restart, one-cycle pulse
+interval    in     logic [15:0]     Marker interval of the port, in blocks
 in_valid    in     logic [3:0]      Block valid per physical lane
 in_blk      in     ml_blk_t [3:0]   Block, slot, tag and marker flag
 map         in     ml_map_t [3:0]   Marker lock and lane number per slot
@@ -1198,9 +1270,9 @@ with ``start_valid`` in the same cycle. The start record gives the start
 number, the PCS lane 4 x ``word`` + ``sof_blk``, and the ``phys``, ``tag``
 and ``depth`` of the start block. Its ``fault`` is that block's ``perr``.
 Start numbers are 16 bits, begin at 0 after reset and wrap. ``cancel``
-pulses with every ``eof_cancel``. ``blk_err`` pulses once for each output
-word that has one or more of the stray blocks in the table, so it counts
-words rather than blocks.
+pulses with every ``eof_cancel``. ``blk_err`` gives the number of stray
+blocks of the table in each output word or part of a word (0 to 4, a width of
+``BLK_ERR_W``), and is zero in the cycle of an abort.
 
 A marker word goes to ``mrk`` under ``mrk_valid`` with its word index and
 the ``perr``, ``phys``, ``depth`` and ``tag`` of each block, and produces no
@@ -2469,8 +2541,11 @@ e + 3. A set and a clear in one cycle leave the bit set.
 
 Each port page counts the fields of its ``port_evt_t`` in one
 ``mtsu_count_bank``, and six of them also set the port's bits of IRQ_STATUS.
-The following table gives the counter and the interrupt source of every
-field.
+``blk_err`` carries up to four error blocks per cycle, so BLK_ERR_CNT is a
+32-bit accumulator of its own outside the bank. Its count is registered like
+the other events before it is added, so a read sees the same exact value and
+the same timing. The following table gives the counter and the interrupt
+source of every field.
 
 ================= =============== ===============
 Field             Counter         Source
