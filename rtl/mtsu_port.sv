@@ -411,8 +411,10 @@ module mtsu_port
     assert property (@(posedge clk) disable iff (!rst_n)
       !restart_q && int'(settle_q[l]) >= MODE_SEEN_CYCLES |-> fec_mode_seen[l] == mode_q);
 
+    // A block in the restart cycle was formed in the old mode.
     a_lane_mode :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_valid[l] |-> fec_mode_seen[l] == mode_q);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rx_valid[l] && !restart_q |-> fec_mode_seen[l] == mode_q);
   end
 `endif
 
