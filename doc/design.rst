@@ -324,9 +324,11 @@ marker lock              (``lane_blk_t``)                  bit 0 in vector bit 0
                                                            The first chunk after a lock is lane bit 0 of a
                                                            marker codeword. ``blk_lock[0]`` is the FEC lane
                                                            lock and the other slots read 0.
-Port to lane front end   ``fec_mode``, ``fec_restart``     Mode, and a one-cycle core-domain pulse that drops
-                                                           the lock and starts the search again. Both cross
-                                                           inside the front end.
+Port to lane front end   ``fec_mode``, ``restart``,        Mode, the port restart, and a one-cycle pulse that
+                         ``fec_restart``                   drops the lock and starts the search again. All
+                                                           three cross inside the front end.
+Lane front end to port   ``fec_mode_seen``                 The mode that the lane has applied, in the core
+                                                           domain.
 Marker lock to deskew    ``out_blk`` (``ml_blk_t``),       Slot 0 only. ``marker`` flags the marker chunk,
                          ``map``                           ``map.lane[0]`` holds the FEC lane (0 to 3).
                                                            ``drop`` pulses when marker lock of the lane drops.
@@ -387,25 +389,27 @@ block gearbox (section 4.1.8). Everything up to the dual-clock FIFO runs on
 
 The following table lists the ports.
 
-=============== ====== ============== =========================================
-Port            Dir    Clock          Description
-=============== ====== ============== =========================================
-``lane_clk``    in     lane           Recovered lane clock (402.83 MHz)
-``lane_rst_n``  in     async          Lane reset, active low
-``lane_valid``  in     lane           CDR lock, a level
-``lane_data``   in     lane           64 bits per cycle, bit 0 first on the wire
-``lane_gray``   out    lane           Lane cycle count in Gray code, registered
-``clk``         in     core           Core clock (575 MHz)
-``rst_n``       in     core           Synchronized core reset, active low
-``lane_cfg``    in     core           Block lock settings (``lane_cfg_t``)
-``fec_mode``    in     core           RS-FEC mode, a level (applied FEC_CTRL.ENABLE)
-``fec_marker``  in     core           M0 to M2 of marker table entries 0 to 3
-``fec_restart`` in     core           One-cycle pulse, drops the FEC lane lock
-``blk_valid``   out    core           Qualifies ``blk`` for one cycle
-``blk``         out    core           Slot, tag and block (``lane_blk_t``)
-``blk_lock``    out    core           Block lock of each slot
-``hdr_err``     out    core           Sync-header errors of each slot, binary
-=============== ====== ============== =========================================
+=================== ====== ============== ==================================================
+Port                Dir    Clock          Description
+=================== ====== ============== ==================================================
+``lane_clk``        in     lane           Recovered lane clock (402.83 MHz)
+``lane_rst_n``      in     async          Lane reset, active low
+``lane_valid``      in     lane           CDR lock, a level
+``lane_data``       in     lane           64 bits per cycle, bit 0 first on the wire
+``lane_gray``       out    lane           Lane cycle count in Gray code, registered
+``clk``             in     core           Core clock (575 MHz)
+``rst_n``           in     core           Synchronized core reset, active low
+``lane_cfg``        in     core           Block lock settings (``lane_cfg_t``)
+``fec_mode``        in     core           RS-FEC mode, a level (applied FEC_CTRL.ENABLE)
+``restart``         in     core           Port restart, a one-cycle pulse
+``fec_marker``      in     core           M0 to M2 of marker table entries 0 to 3
+``fec_restart``     in     core           One-cycle pulse, starts the FEC lane search again
+``fec_mode_seen``   out    core           Mode that the lane side has applied
+``blk_valid``       out    core           Qualifies ``blk`` for one cycle
+``blk``             out    core           Slot, tag and block (``lane_blk_t``)
+``blk_lock``        out    core           Block lock of each slot
+``hdr_err``         out    core           Sync-header errors of each slot, binary
+=================== ====== ============== ==================================================
 
 The parameter ``CFG`` is the build struct. With ``CFG.fec`` zero the RS-FEC
 logic is not built and ``fec_mode`` is ignored.
@@ -515,12 +519,57 @@ so ``hdr_err`` follows the lane count by about three core cycles.
 ``lane_cfg`` crosses by a toggle handshake. The core side copies
 ``lane_cfg`` into a holding register and toggles its request whenever the
 previous request has been acknowledged and the input differs from the held
-value, and once after every reset. The holding register is not written while
-a request is in flight. The lane side synchronizes the request, samples the
-held value, acknowledges and applies the new settings at the end of the
-current window. The window end is a header boundary for every slot, so each
-slot sees the change between two header checks. A change applies within
+value, on every port restart, and once after every reset. The holding
+register is not written while a request is in flight. The lane side
+synchronizes the request, samples the held value and applies the new
+settings at the end of the current window, and it acknowledges at the edge
+that applies them. The window end is a header boundary for every slot, so
+each slot sees the change between two header checks. A change applies within
 about ten lane cycles.
+
+A port restart (``restart``) is sent with a restart flag in the same request
+as the settings of its cycle, so the lane sees the restart and the setting
+that caused it at one edge. A restart that arrives while a request is in
+flight is held until that request is acknowledged, and it then goes out with
+the settings of that later cycle. Restarts close together can therefore be
+merged into one, but the lane always ends on the last setting. At the edge
+that applies a request with the flag set, the lane drops its FEC lane lock
+and searches again, also when the mode did not change. Block lock is kept in
+PCS mode, because it does not depend on the marker interval. The front end
+keeps no copy of the previous mode to detect a change, because the port
+sends a restart with every change.
+
+Every FIFO entry carries a restart epoch bit, which the lane side toggles at
+the edge that applies a restart and the core side toggles when it sends one.
+The core side discards entries of the other epoch, and every entry from the
+restart pulse until the restart has been sent, so no block or chunk formed
+before the lane applied a restart is delivered after the pulse. In PCS mode
+the lanes' blocks then resume in lock, after a gap of about one handshake.
+
+``fec_mode_seen`` is loaded from the holding register when an acknowledge
+has returned, so it shows the mode that the lane side has applied. Both
+resets clear it until the resent settings are acknowledged.
+
+The following table gives the restart timing. Times are counted from the
+core edge that ends the cycle in which ``restart`` is high.
+
+==================================== ===========================================
+Event                                Time
+==================================== ===========================================
+Lane applies the restart, no         3 to 8 lane cycles (2 to 3 in the
+request in flight                    synchronizer, 1 to accept, up to 4 to the
+                                     window end)
+Lane applies the restart, a request  Up to 16 lane cycles and 3 core cycles,
+in flight                            because that request is acknowledged first
+``blk_valid``                        Low from that core edge until an entry of
+                                     the new epoch arrives
+``fec_mode_seen`` follows            At the third core edge after the lane edge
+                                     that applies the restart
+==================================== ===========================================
+
+With no request in flight ``fec_mode_seen`` therefore follows within 8 lane
+cycles and 3 core cycles (25 ns), and in any case within 16 lane cycles and
+6 core cycles (50 ns, or 29 core cycles).
 
 4.1.6 Resets
 ~~~~~~~~~~~~
@@ -542,7 +591,13 @@ Blocks              None pass until relock               Discarded until release
 ``blk_valid``       Low                                  Low
 ``blk_lock``        Zero                                 Zero, then the lane state
 ``hdr_err``         Zero                                 Zero, then the lane counts
+``fec_mode_seen``   Low until the resent mode applies    Low until the resent mode applies
 =================== ==================================== ======================================
+
+A restart that arrives while either reset holds the handshake is lost. The
+settings resent after the reset take its place, and the resend alone carries
+no restart flag, so a core reset with the mode kept leaves the FEC lane
+locked.
 
 ``blk_valid`` is low in the first core cycle after either reset is released
 and stays low for at least two more. After a core reset, the blocks of locked
@@ -584,10 +639,11 @@ In RS-FEC mode the lane carries one FEC lane, and the unit finds the marker
 codeword instead of block boundaries. ``fec_mode`` and ``fec_marker`` cross
 to the lane domain in the settings handshake of section 4.1.5. The mode is
 applied at a window end like ``lane_cfg``, and the marker table is taken
-when the lane side accepts the request. At the edge that applies a new mode
-both gearboxes drop their lock and clear their state, and the gearbox of the
-other mode is then held clear, so a mode change always restarts the front
-end. The block gearbox is held clear by marking its windows invalid.
+when the lane side accepts the request. Every edge that applies RS-FEC mode
+clears the block gearbox, which drops PCS lock at once on entry, and the
+block gearbox is then held clear by marking its windows invalid. The chunk
+gearbox is held clear in PCS mode. A mode change comes with a port restart,
+which also clears the chunk gearbox (section 4.1.5).
 
 ``mtsu_lane_fec_search`` tests every bit position p (0 to 63) of lane word c
 for the 48 fixed marker bits, using word c and the next word. The search has
@@ -631,24 +687,27 @@ Event                          Effect
 ============================== ===============================================
 ``lane_valid`` low             Lock dropped at the first word captured with
                                ``lane_valid`` low, before any chunk uses it
+``restart`` pulse              Lock dropped at the edge that applies it, 3
+                               lane cycles later or more (section 4.1.5)
 ``fec_restart`` pulse          Lock dropped about four lane cycles later
-Mode change                    Both gearboxes cleared at the applying edge
+Change to PCS mode             Chunk gearbox held clear from the applying edge
 Lane reset                     Everything cleared, mode and table resent
 ============================== ===============================================
 
 ``fec_restart`` crosses by a toggle handshake. The core side toggles a
 request when the previous one has been acknowledged, and a pulse that
 arrives while a request is in flight sets a pending flag that sends one more,
-so every pulse is followed by a restart in the lane. A pulse has no effect
-in PCS mode.
+so every pulse is followed by a new search in the lane. A pulse has no
+effect in PCS mode.
 
 In RS-FEC mode ``blk_lock[0]`` is the FEC lane lock and the other bits are
 zero, and ``hdr_err`` reads zero. The lane-side header counts keep their
 values and are shown again in PCS mode. Every FIFO entry carries the mode in
 which it was formed, and the core side discards entries of the other mode,
-so blocks or chunks in flight at a mode change are never delivered. A core
-reset alone with ``fec_mode`` unchanged keeps the lock, as in PCS mode, and
-the chunks formed during the reset are lost.
+so blocks or chunks in flight at a mode change are never delivered, even
+without the restart epoch of section 4.1.5. A core reset alone with
+``fec_mode`` unchanged keeps the lock, as in PCS mode, and the chunks formed
+during the reset are lost.
 
 4.1.9 Verification
 ~~~~~~~~~~~~~~~~~~
@@ -668,8 +727,12 @@ sequence covers initial lock, single header errors, bursts that drop lock,
 changes of every setting, ``lane_valid`` low, a long and a short lane reset
 and two core resets in mid-traffic, the first core cycle after each reset
 and a wrap of the cycle counter. It ends with a ``fec_restart`` pulse, which
-must not disturb PCS mode, and a change to RS-FEC mode and back, after which
-every slot must lock again. The seed is chosen with ``+seed=N``.
+must not disturb PCS mode, one port restart and a pair of them 1 to 8 core
+cycles apart, after which every lane must deliver again with no relock and
+no block out of sequence, and a change to RS-FEC mode and back, after which
+every slot must lock again. Every mode change comes with a port restart, and
+``fec_mode_seen`` must equal ``fec_mode`` within 40 core cycles of every
+change and reset. The seed is chosen with ``+seed=N``.
 
 ``dv/unit/tb_lane_rx_fec.sv`` tests RS-FEC mode. Its generator builds an FEC
 lane of 1,320-bit codewords of random bits, with the marker group (the 64
@@ -685,13 +748,19 @@ PCS mode on the FEC stream, the change to RS-FEC mode, 128 restarts that
 place the next marker at each of the 64 bit offsets of a word (and at
 random offsets) with random word phases, four losses of ``lane_valid`` for
 5,200 lane cycles returning one to seven bits out of phase, a change to PCS
-mode and back, two back-to-back restart pulses, a lane reset and a core
-reset. Forty more lane resets, in mid-traffic and on an idle lane, are
+mode and back, two back-to-back ``fec_restart`` pulses, a lane reset and a
+core reset. Forty more lane resets, in mid-traffic and on an idle lane, are
 released with the next marker at bit 0 or 63 and at a random bit of each of
 lane words 0 to 9, and the lock must pass over a marker in words 0 to 3,
 since the resent mode applies at the end of the first window at the
-earliest, and take one from word 9 on. The rows run at a random lane clock
-offset and at +100 and -100 ppm, with intervals of 64, 128 and 36 blocks.
+earliest, and take one from word 9 on. The run ends with port restarts: four
+with the mode kept, four pairs 1 to 8 core cycles apart with the mode kept,
+four changes to PCS mode and straight back, and four changes to RS-FEC mode
+and straight back. No chunk may be delivered from the core edge after a
+restart pulse until the lane locks again on the first marker after it, the
+lane must end in the mode of the last pulse, and ``fec_mode_seen`` is checked
+as in ``tb_lane_rx``. The rows run at a random lane clock offset and at +100
+and -100 ppm, with intervals of 64, 128 and 36 blocks.
 
 4.2 Marker lock
 ---------------
@@ -1136,8 +1205,9 @@ the FIFO is descrambled and its blocks are classified in the same cycle as
 it moves into the decode stage. The decode stage tracks the open frame and
 fills the output registers. A word accepted at edge n leaves at edge n + 2
 when the FIFO is empty. ``in_ready`` is low during reset and in the first
-cycle after it, and falls only when the FIFO holds two words, which happens
-only after a word was split.
+cycle after it, in RS-FEC mode and in the abort cycle of a port restart, and
+otherwise falls only when the FIFO holds two words, which happens only after
+a word was split.
 
 The descrambler is ``mtsu_descrambler``. It keeps the last 58 payload bits
 of the aggregate stream and computes out[j] = in[j] ^ in[j - 39] ^ in[j - 58]
@@ -1206,9 +1276,13 @@ A marker word goes to ``mrk`` under ``mrk_valid`` with its word index and
 the ``perr``, ``phys``, ``depth`` and ``tag`` of each block, and produces no
 output word. It never touches the open frame.
 
-A ``fault`` pulse or a falling ``aligned`` aborts the stream. The FIFO and
-the decode stage are flushed, so accepted words that have not been decoded
-are discarded. If a frame is open it ends with an output word that carries
+A ``fault`` pulse, a falling ``aligned`` or a port restart (``restart``)
+aborts the stream. The FIFO and the decode stage are flushed, so accepted
+words that have not been decoded are discarded. The decoder registers
+``restart`` together with ``fec_mode``, so the port's input delay never
+reaches the abort logic, and a restart aborts in the first cycle of the new
+mode. Neither input is ready in that cycle, because a word taken then would
+be flushed with the old stream. If a frame is open it ends with an output word that carries
 only an ``eof`` at block 0 with no bytes, ``eof_err`` set, ``eof_cancel``
 when no data byte had been delivered, and ``eof_perr`` as collected so far.
 Start numbers continue across an abort.
@@ -1219,12 +1293,11 @@ Start numbers continue across an abort.
 In RS-FEC mode the words come from the RS-FEC decoder on ``fec_valid``,
 ``fec_ready`` and ``fec_word`` (``fec_word_t``), one 257-bit transcoded block
 per transfer, and ``in_ready`` stays low. In PCS mode ``fec_ready`` stays
-low. The decoder samples ``fec_mode`` into a register and applies it one
-cycle later, so the port's input delay never reaches the abort logic. The
-cycle in which the sampled and the applied mode differ aborts the stream
-exactly as a port fault does (section 4.4). The mode leaves reset as PCS
-mode, and a build with ``cfg.fec`` zero has no transcoder and reads the mode
-as zero.
+low. The port sends a restart with every change of ``fec_mode``, and the
+decoder applies the new mode in the cycle in which the registered restart
+aborts the stream (section 4.4). The decoder keeps no copy of the previous
+mode. The mode leaves reset as PCS mode, and a build with ``cfg.fec`` zero
+has no transcoder and reads the mode as zero.
 
 ``mtsu_fec_transcode`` holds one word in a register stage ahead of the FIFO
 and turns it into four 66-bit blocks of scrambled payload, so the FIFO, the
@@ -1235,9 +1308,10 @@ of the first control block must be restored a cycle before the descrambler
 sees the word. Both copies advance over the same words in the same order,
 so they never differ. A word accepted at edge n leaves at edge n + 3 when
 the FIFO is empty, one cycle later than in PCS mode. ``fec_ready`` is low
-during reset and until the applied mode is RS-FEC (two cycles after reset or
-a change of ``fec_mode``), while the stage holds a word that the FIFO cannot
-take, and for at least one cycle at each marker event.
+during reset and in the first cycle after it, while the applied mode is PCS,
+in the abort cycle of a restart (so it rises two cycles after a change of
+``fec_mode`` at the earliest), while the stage holds a word that the FIFO
+cannot take, and for at least one cycle at each marker event.
 
 The stage rebuilds a transcoded block ``xc`` as follows.
 
@@ -1298,6 +1372,7 @@ parameter.
 Port           Dir    Type          Description
 ============== ====== ============= ============================================
 fec_mode       in     logic         RS-FEC mode, a core-domain level
+restart        in     logic         Port restart, a one-cycle pulse
 fec_valid      in     logic         Transcoded block valid
 fec_ready      out    logic         Transcoded block accepted
 fec_word       in     fec_word_t    Transcoded block, slot, marks and tags
@@ -1320,8 +1395,10 @@ then predicts every frame byte, start record (number, position, tags and
 fault) and marker event, in order. The run sweeps each of the 15 types as the
 first control block after data blocks at each of the four positions, and
 injects unknown kept nibbles, words with no control flag, ``err`` inside
-frames, a port fault, a drop of ``aligned``, a core reset in mid-traffic and
-a mode change each way with a frame open.
+frames, a port fault, a drop of ``aligned``, a port restart with the mode
+kept, a core reset in mid-traffic and a mode change each way with its restart
+pulse, each with a frame open. The PCS run also has a restart with the mode
+kept and a frame open.
 
 4.5 Lane-time tracker
 ---------------------
@@ -1545,6 +1622,7 @@ Port              Direction Meaning
 ``aligned``       in        Deskew alignment
 ``fault``         in        Port fault pulse
 ``fec_mode``      in        RS-FEC mode of the port, a level
+``restart``       in        Port restart, a one-cycle pulse
 ``start_valid``   in        Start record qualifier
 ``start``         in        Start record (``start_rec_t``)
 ``mrk_valid``     in        Marker word qualifier
@@ -1688,11 +1766,12 @@ depth's bits 3:0, 7:4 and 9:8, and bits 9:8 are zero in PCS mode.
 A clear event empties the set, discards the round in progress with its
 queued marker words and tags in flight, and lasts until a complete new round
 has been mapped. The clear events are a ``fault`` pulse, a change of
-``aligned`` from the previous cycle, a change of ``fec_mode`` and any
-``trk_reacq`` pulse. ``fec_mode`` is registered before it is compared, so its
-clear comes one cycle after the change, in the cycle in which the unit takes
-the new mode. After reset both are taken as low, so a high ``aligned`` or
-``fec_mode`` in the first cycle counts as a change. A marker word that arrives in the cycle of a clear belongs to
+``aligned`` from the previous cycle, a ``restart`` pulse and any
+``trk_reacq`` pulse. ``restart`` and ``fec_mode`` are registered together
+before they reach the clear fanout, so a restart clears one cycle after its
+pulse, in the cycle in which the unit takes the new mode. After reset
+``aligned`` is taken as low, so a high ``aligned`` in the first cycle counts
+as a change. A marker word that arrives in the cycle of a clear belongs to
 the next round.
 
 4.6.4 Timing
@@ -1779,8 +1858,9 @@ parity error or a deskew parity error in the tag's chunk, and makes the
 stamp invalid. The other status rules of section 4.6.6 apply with FEC lanes
 in place of PCS lanes.
 
-A change of ``fec_mode`` is a port restart. It clears the set like a port
-fault (section 4.6.3), and the stamps of starts in flight at the change are
+The port sends a restart with every change of ``fec_mode``, and the unit
+keeps no copy of the previous mode. The restart clears the set like a port
+fault (section 4.6.3), and the stamps of starts in flight at the restart are
 invalid.
 
 4.6.8 Implementation results
@@ -1851,10 +1931,12 @@ W(c) + p × B (interface specification, section 10.6). The testbench adds
 starts at the first and the last codeword bit, a start fault, a start depth
 25 chunks off, a marker chunk parity error on a random FEC lane, after which
 stamps are invalid until the next clean set, a degraded tracker on another
-FEC lane and a time step. It then switches back to PCS mode. Both mode
-changes must clear the set, and the offset outputs must read zero whenever
-no set is held. The largest error in RS-FEC mode was 4 tb units over seeds 1
-to 6 in both simulators. Seed 6 in the four-state simulator fails the PCS
+FEC lane and a time step. It then switches back to PCS mode. Every mode
+change comes with a restart pulse, and each mode also has a restart with the
+mode kept and starts in flight, as on a change of the marker interval. Both
+mode changes and both restarts must clear the set one cycle after the pulse,
+and the offset outputs must read zero whenever no set is held. The largest
+error in RS-FEC mode was 4 tb units over seeds 1 to 6 in both simulators. Seed 6 in the four-state simulator fails the PCS
 part's demand for a stamp made invalid by the coarse check alone, as it did
 before the RS-FEC mode was added. The stamps of the PCS part, seed 1, were identical
 in every bit to those of the revision before the RS-FEC mode in both
