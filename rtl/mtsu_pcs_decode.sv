@@ -670,9 +670,10 @@ module mtsu_pcs_decode
   a_fec_input_idle :
   assert property (@(posedge clk) disable iff (!rst_n) fec_on_q |-> !in_ready);
 
+  // a start in the abort cycle of a restart still belongs to the old mode
   a_fec_lane_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_valid && fec_on_q |-> start.lane == '0);
+    start_valid && fec_on_q && !restart_q |-> start.lane == '0);
 
   a_ready_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !run_q |-> !in_ready);
