@@ -41,6 +41,8 @@ module mtsu_port
   // Every unit of the port acts on these three registers. A change of the
   // mode or of the interval in use restarts the whole port, and a write of
   // MARKER_INTERVAL that rounds to the same interval in RS-FEC mode does not.
+
+  // MARKER_INTERVAL's reset value, so leaving reset does not restart the port
   localparam logic [INTERVAL_W-1:0] INTERVAL_RESET = INTERVAL_W'(16384);
 
   logic                  mode_d;
