@@ -108,7 +108,7 @@ locked slots. ``marker_seen`` pulses when a locked slot passes its marker.
 round and holds it for (deskew depth + 3) x 8 core cycles, which bounds the
 fast relock of section 4.2.
 
-The marker interval (``marker_cfg.interval``) is the number of blocks per PCS
+The marker interval (``interval``, section 3.13) is the number of blocks per PCS
 lane from one marker to the next, so ``interval - 1`` blocks lie between two
 markers. It must be at least 256 and more than twice the deskew depth plus 8.
 
@@ -312,9 +312,9 @@ instant cannot be mapped.
 ----------------
 
 In RS-FEC mode the port's units exchange the following, with the types of
-``mtsu_pkg``. Each unit takes ``fec_mode``, the port's applied FEC_CTRL.ENABLE
-in the core domain, which is low in a build with ``cfg.fec`` zero. A change
-of ``fec_mode`` is a port restart (interface specification, section 10.1).
+``mtsu_pkg``. Each unit takes ``fec_mode`` and ``restart`` of section 3.13,
+and a change of ``fec_mode`` is a port restart (interface specification,
+section 10.1).
 
 ======================== ================================= ==================================================
 From and to              Signals                           Meaning
@@ -324,9 +324,11 @@ marker lock              (``lane_blk_t``)                  bit 0 in vector bit 0
                                                            The first chunk after a lock is lane bit 0 of a
                                                            marker codeword. ``blk_lock[0]`` is the FEC lane
                                                            lock and the other slots read 0.
-Port to lane front end   ``fec_mode``, ``fec_restart``     Mode, and a one-cycle core-domain pulse that drops
-                                                           the lock and starts the search again. Both cross
-                                                           inside the front end.
+Port to lane front end   ``fec_mode``, ``restart``,        Mode, the port restart, and a one-cycle pulse that
+                         ``fec_restart``                   drops the lock and starts the search again. All
+                                                           three cross inside the front end.
+Lane front end to port   ``fec_mode_seen``                 The mode that the lane has applied, in the core
+                                                           domain.
 Marker lock to deskew    ``out_blk`` (``ml_blk_t``),       Slot 0 only. ``marker`` flags the marker chunk,
                          ``map``                           ``map.lane[0]`` holds the FEC lane (0 to 3).
                                                            ``drop`` pulses when marker lock of the lane drops.
@@ -367,6 +369,65 @@ order. The search passes up to seven ``fec_fix_t`` corrections per codeword,
 with the symbol position in transmission order, to the codeword buffer
 before the codeword's first row leaves it.
 
+3.13 Mode, interval and restart
+-------------------------------
+
+``mtsu_port`` registers the port's mode and marker interval once, and every
+unit of the port takes these two registers and one restart pulse. No unit
+reads FEC_CTRL.ENABLE or MARKER_INTERVAL itself or keeps a detector of its
+own. The three signals are given in the following table.
+
+=============== ======= ===================================================
+Signal          Reset   Value
+=============== ======= ===================================================
+``fec_mode``    0       FEC_CTRL.ENABLE, held low in a build with
+                        ``cfg.fec`` zero
+``interval``    16384   MARKER_INTERVAL, with bits 1:0 cleared while
+                        FEC_CTRL.ENABLE is set
+``restart``     0       High for one cycle, the first in which
+                        ``fec_mode`` or ``interval`` shows a new value
+=============== ======= ===================================================
+
+The reset value of ``interval`` is that of MARKER_INTERVAL, so leaving reset
+does not restart the port. A write of MARKER_INTERVAL that rounds to the same
+``interval`` in RS-FEC mode leaves ``restart`` low. FEC_STATUS.INTERVAL_ROUNDED
+is registered with ``fec_mode`` and is set while the port is in RS-FEC mode
+and MARKER_INTERVAL bits 1:0 are not zero.
+
+A unit that registers ``fec_mode`` for timing registers ``restart`` with it or
+acts on ``restart`` at the edge where its copy changes, and asserts that its
+copy equals the port's register one cycle earlier. The following table gives
+what each unit does on ``restart``. The latency is counted in core clock edges
+from the end of the restart cycle to the first cycle that shows the effect.
+
+==================== ======== ==================================================
+Unit                 Latency  Effect of ``restart``
+==================== ======== ==================================================
+``mtsu_lane_rx``     up to 28 In RS-FEC mode the FEC lane lock drops and the
+                              search starts again once the handshake has
+                              applied the new mode, within 15 cycles unless a
+                              handshake was in flight
+``mtsu_marker_lock`` 1        Every slot of every engine leaves marker lock, and
+                              no ``drop`` pulses
+``mtsu_deskew``      2        ``aligned`` falls without a fault, and the window,
+                              the readers, ``skew`` and the chunk rings are
+                              cleared
+``mtsu_fec_dec``     1        The codewords in flight are dropped (``clear``)
+``mtsu_pcs_decode``  2        The open frame ends with ``eof_err`` or is
+                              cancelled and the stream is flushed. Neither
+                              input is ready in the cycle before.
+``mtsu_stamp``       2        The offset set is cleared, so later stamps are
+                              invalid until a complete set is measured
+==================== ======== ==================================================
+
+Every lane front end applies the new mode over its settings handshake, and
+reports the mode it has applied on ``fec_mode_seen`` in the core domain. A
+handshake takes at most 8 lane cycles and 3 core cycles (14 core cycles from
+the request), and a restart may have to wait for one handshake in flight, so
+``mtsu_port`` asserts that ``fec_mode_seen`` of every lane equals
+``fec_mode`` from 32 core cycles after a restart, a core reset or the end of
+that lane's reset until the next restart, while the lane clock runs.
+
 4. Units
 ========
 
@@ -387,25 +448,27 @@ block gearbox (section 4.1.8). Everything up to the dual-clock FIFO runs on
 
 The following table lists the ports.
 
-=============== ====== ============== =========================================
-Port            Dir    Clock          Description
-=============== ====== ============== =========================================
-``lane_clk``    in     lane           Recovered lane clock (402.83 MHz)
-``lane_rst_n``  in     async          Lane reset, active low
-``lane_valid``  in     lane           CDR lock, a level
-``lane_data``   in     lane           64 bits per cycle, bit 0 first on the wire
-``lane_gray``   out    lane           Lane cycle count in Gray code, registered
-``clk``         in     core           Core clock (575 MHz)
-``rst_n``       in     core           Synchronized core reset, active low
-``lane_cfg``    in     core           Block lock settings (``lane_cfg_t``)
-``fec_mode``    in     core           RS-FEC mode, a level (applied FEC_CTRL.ENABLE)
-``fec_marker``  in     core           M0 to M2 of marker table entries 0 to 3
-``fec_restart`` in     core           One-cycle pulse, drops the FEC lane lock
-``blk_valid``   out    core           Qualifies ``blk`` for one cycle
-``blk``         out    core           Slot, tag and block (``lane_blk_t``)
-``blk_lock``    out    core           Block lock of each slot
-``hdr_err``     out    core           Sync-header errors of each slot, binary
-=============== ====== ============== =========================================
+=================== ====== ============== ==================================================
+Port                Dir    Clock          Description
+=================== ====== ============== ==================================================
+``lane_clk``        in     lane           Recovered lane clock (402.83 MHz)
+``lane_rst_n``      in     async          Lane reset, active low
+``lane_valid``      in     lane           CDR lock, a level
+``lane_data``       in     lane           64 bits per cycle, bit 0 first on the wire
+``lane_gray``       out    lane           Lane cycle count in Gray code, registered
+``clk``             in     core           Core clock (575 MHz)
+``rst_n``           in     core           Synchronized core reset, active low
+``lane_cfg``        in     core           Block lock settings (``lane_cfg_t``)
+``fec_mode``        in     core           RS-FEC mode, a level (applied FEC_CTRL.ENABLE)
+``restart``         in     core           Port restart, a one-cycle pulse
+``fec_marker``      in     core           M0 to M2 of marker table entries 0 to 3
+``fec_restart``     in     core           One-cycle pulse, starts the FEC lane search again
+``fec_mode_seen``   out    core           Mode that the lane side has applied
+``blk_valid``       out    core           Qualifies ``blk`` for one cycle
+``blk``             out    core           Slot, tag and block (``lane_blk_t``)
+``blk_lock``        out    core           Block lock of each slot
+``hdr_err``         out    core           Sync-header errors of each slot, binary
+=================== ====== ============== ==================================================
 
 The parameter ``CFG`` is the build struct. With ``CFG.fec`` zero the RS-FEC
 logic is not built and ``fec_mode`` is ignored.
@@ -515,12 +578,57 @@ so ``hdr_err`` follows the lane count by about three core cycles.
 ``lane_cfg`` crosses by a toggle handshake. The core side copies
 ``lane_cfg`` into a holding register and toggles its request whenever the
 previous request has been acknowledged and the input differs from the held
-value, and once after every reset. The holding register is not written while
-a request is in flight. The lane side synchronizes the request, samples the
-held value, acknowledges and applies the new settings at the end of the
-current window. The window end is a header boundary for every slot, so each
-slot sees the change between two header checks. A change applies within
+value, on every port restart, and once after every reset. The holding
+register is not written while a request is in flight. The lane side
+synchronizes the request, samples the held value and applies the new
+settings at the end of the current window, and it acknowledges at the edge
+that applies them. The window end is a header boundary for every slot, so
+each slot sees the change between two header checks. A change applies within
 about ten lane cycles.
+
+A port restart (``restart``) is sent with a restart flag in the same request
+as the settings of its cycle, so the lane sees the restart and the setting
+that caused it at one edge. A restart that arrives while a request is in
+flight is held until that request is acknowledged, and it then goes out with
+the settings of that later cycle. Restarts close together can therefore be
+merged into one, but the lane always ends on the last setting. At the edge
+that applies a request with the flag set, the lane drops its FEC lane lock
+and searches again, also when the mode did not change. Block lock is kept in
+PCS mode, because it does not depend on the marker interval. The front end
+keeps no copy of the previous mode to detect a change, because the port
+sends a restart with every change.
+
+Every FIFO entry carries a restart epoch bit, which the lane side toggles at
+the edge that applies a restart and the core side toggles when it sends one.
+The core side discards entries of the other epoch, and every entry from the
+restart pulse until the restart has been sent, so no block or chunk formed
+before the lane applied a restart is delivered after the pulse. In PCS mode
+the lanes' blocks then resume in lock, after a gap of about one handshake.
+
+``fec_mode_seen`` is loaded from the holding register when an acknowledge
+has returned, so it shows the mode that the lane side has applied. Both
+resets clear it until the resent settings are acknowledged.
+
+The following table gives the restart timing. Times are counted from the
+core edge that ends the cycle in which ``restart`` is high.
+
+==================================== ===========================================
+Event                                Time
+==================================== ===========================================
+Lane applies the restart, no         3 to 8 lane cycles (2 to 3 in the
+request in flight                    synchronizer, 1 to accept, up to 4 to the
+                                     window end)
+Lane applies the restart, a request  Up to 16 lane cycles and 3 core cycles,
+in flight                            because that request is acknowledged first
+``blk_valid``                        Low from that core edge until an entry of
+                                     the new epoch arrives
+``fec_mode_seen`` follows            At the third core edge after the lane edge
+                                     that applies the restart
+==================================== ===========================================
+
+With no request in flight ``fec_mode_seen`` therefore follows within 8 lane
+cycles and 3 core cycles (25 ns), and in any case within 16 lane cycles and
+6 core cycles (50 ns, or 29 core cycles).
 
 4.1.6 Resets
 ~~~~~~~~~~~~
@@ -542,7 +650,13 @@ Blocks              None pass until relock               Discarded until release
 ``blk_valid``       Low                                  Low
 ``blk_lock``        Zero                                 Zero, then the lane state
 ``hdr_err``         Zero                                 Zero, then the lane counts
+``fec_mode_seen``   Low until the resent mode applies    Low until the resent mode applies
 =================== ==================================== ======================================
+
+A restart that arrives while either reset holds the handshake is lost. The
+settings resent after the reset take its place, and the resend alone carries
+no restart flag, so a core reset with the mode kept leaves the FEC lane
+locked.
 
 ``blk_valid`` is low in the first core cycle after either reset is released
 and stays low for at least two more. After a core reset, the blocks of locked
@@ -584,10 +698,11 @@ In RS-FEC mode the lane carries one FEC lane, and the unit finds the marker
 codeword instead of block boundaries. ``fec_mode`` and ``fec_marker`` cross
 to the lane domain in the settings handshake of section 4.1.5. The mode is
 applied at a window end like ``lane_cfg``, and the marker table is taken
-when the lane side accepts the request. At the edge that applies a new mode
-both gearboxes drop their lock and clear their state, and the gearbox of the
-other mode is then held clear, so a mode change always restarts the front
-end. The block gearbox is held clear by marking its windows invalid.
+when the lane side accepts the request. Every edge that applies RS-FEC mode
+clears the block gearbox, which drops PCS lock at once on entry, and the
+block gearbox is then held clear by marking its windows invalid. The chunk
+gearbox is held clear in PCS mode. A mode change comes with a port restart,
+which also clears the chunk gearbox (section 4.1.5).
 
 ``mtsu_lane_fec_search`` tests every bit position p (0 to 63) of lane word c
 for the 48 fixed marker bits, using word c and the next word. The search has
@@ -631,24 +746,27 @@ Event                          Effect
 ============================== ===============================================
 ``lane_valid`` low             Lock dropped at the first word captured with
                                ``lane_valid`` low, before any chunk uses it
+``restart`` pulse              Lock dropped at the edge that applies it, 3
+                               lane cycles later or more (section 4.1.5)
 ``fec_restart`` pulse          Lock dropped about four lane cycles later
-Mode change                    Both gearboxes cleared at the applying edge
+Change to PCS mode             Chunk gearbox held clear from the applying edge
 Lane reset                     Everything cleared, mode and table resent
 ============================== ===============================================
 
 ``fec_restart`` crosses by a toggle handshake. The core side toggles a
 request when the previous one has been acknowledged, and a pulse that
 arrives while a request is in flight sets a pending flag that sends one more,
-so every pulse is followed by a restart in the lane. A pulse has no effect
-in PCS mode.
+so every pulse is followed by a new search in the lane. A pulse has no
+effect in PCS mode.
 
 In RS-FEC mode ``blk_lock[0]`` is the FEC lane lock and the other bits are
 zero, and ``hdr_err`` reads zero. The lane-side header counts keep their
 values and are shown again in PCS mode. Every FIFO entry carries the mode in
 which it was formed, and the core side discards entries of the other mode,
-so blocks or chunks in flight at a mode change are never delivered. A core
-reset alone with ``fec_mode`` unchanged keeps the lock, as in PCS mode, and
-the chunks formed during the reset are lost.
+so blocks or chunks in flight at a mode change are never delivered, even
+without the restart epoch of section 4.1.5. A core reset alone with
+``fec_mode`` unchanged keeps the lock, as in PCS mode, and the chunks formed
+during the reset are lost.
 
 4.1.9 Verification
 ~~~~~~~~~~~~~~~~~~
@@ -668,8 +786,12 @@ sequence covers initial lock, single header errors, bursts that drop lock,
 changes of every setting, ``lane_valid`` low, a long and a short lane reset
 and two core resets in mid-traffic, the first core cycle after each reset
 and a wrap of the cycle counter. It ends with a ``fec_restart`` pulse, which
-must not disturb PCS mode, and a change to RS-FEC mode and back, after which
-every slot must lock again. The seed is chosen with ``+seed=N``.
+must not disturb PCS mode, one port restart and a pair of them 1 to 8 core
+cycles apart, after which every lane must deliver again with no relock and
+no block out of sequence, and a change to RS-FEC mode and back, after which
+every slot must lock again. Every mode change comes with a port restart, and
+``fec_mode_seen`` must equal ``fec_mode`` within 40 core cycles of every
+change and reset. The seed is chosen with ``+seed=N``.
 
 ``dv/unit/tb_lane_rx_fec.sv`` tests RS-FEC mode. Its generator builds an FEC
 lane of 1,320-bit codewords of random bits, with the marker group (the 64
@@ -685,13 +807,19 @@ PCS mode on the FEC stream, the change to RS-FEC mode, 128 restarts that
 place the next marker at each of the 64 bit offsets of a word (and at
 random offsets) with random word phases, four losses of ``lane_valid`` for
 5,200 lane cycles returning one to seven bits out of phase, a change to PCS
-mode and back, two back-to-back restart pulses, a lane reset and a core
-reset. Forty more lane resets, in mid-traffic and on an idle lane, are
+mode and back, two back-to-back ``fec_restart`` pulses, a lane reset and a
+core reset. Forty more lane resets, in mid-traffic and on an idle lane, are
 released with the next marker at bit 0 or 63 and at a random bit of each of
 lane words 0 to 9, and the lock must pass over a marker in words 0 to 3,
 since the resent mode applies at the end of the first window at the
-earliest, and take one from word 9 on. The rows run at a random lane clock
-offset and at +100 and -100 ppm, with intervals of 64, 128 and 36 blocks.
+earliest, and take one from word 9 on. The run ends with port restarts: four
+with the mode kept, four pairs 1 to 8 core cycles apart with the mode kept,
+four changes to PCS mode and straight back, and four changes to RS-FEC mode
+and straight back. No chunk may be delivered from the core edge after a
+restart pulse until the lane locks again on the first marker after it, the
+lane must end in the mode of the last pulse, and ``fec_mode_seen`` is checked
+as in ``tb_lane_rx``. The rows run at a random lane clock offset and at +100
+and -100 ppm, with intervals of 64, 128 and 36 blocks.
 
 4.2 Marker lock
 ---------------
@@ -720,7 +848,7 @@ block as the expected marker position, and a count of consecutive
 mismatches. A block is a marker by content when it is a control block whose
 M0 to M2 equal a table entry and whose M4 to M6 are their complement. The
 BIP bytes are not checked. The lock rules are given in the following table, where the interval
-is ``marker_cfg.interval`` and a block at the expected position is the
+is the port's ``interval`` and a block at the expected position is the
 interval-th block after the previous marker of that slot.
 
 ============================================== =================================================
@@ -745,7 +873,7 @@ Locked slot, data block at expected position   Slip, lock dropped at that block,
 Locked slot, own marker anywhere else          Slip, lock dropped at that block, ``marker`` set,
                                                candidate for that lane, count restarts
 ``blk_lock[s]`` low                            Slot cleared at the next edge
-``marker_cfg.interval`` changes                Every slot cleared at the next edge
+``restart``                                    Every slot cleared at the next edge
 ============================================== =================================================
 
 A locked slot marks the block at its expected position unless it is a data
@@ -764,8 +892,12 @@ displaced marker by the usual rules.
 An unlocked slot marks a block by content. ``map`` and ``held`` come from the
 slot registers and change at the same edge as the ``out_blk`` of the block
 that caused the change. ``held`` is the OR of the one-hot lane numbers of the
-locked slots. A change of the interval register clears every lock because
-the expected positions were counted against the old value.
+locked slots. A restart clears every lock in both modes, because the expected
+positions were counted against the old interval or mode. The engine keeps
+its own register of ``fec_mode`` and takes ``restart`` and ``interval``
+straight from the port's registers. The restart therefore falls in the last
+cycle of the old mode in the engine, and the slots clear at the edge where its
+mode register and the expected position change.
 
 ``mtsu_marker_round`` raises ``round_open`` at the edge after the first
 ``marker_seen`` of any engine of the port while it is low, and holds it for
@@ -820,8 +952,8 @@ Fourth consecutive mismatch                    Lock dropped, ``drop`` pulses
 Locked slot, own marker anywhere else          No action, and ``marker`` clear
 Candidate at its expected position, no marker  Candidate dropped, ``drop`` pulses
 ``blk_lock[0]`` low                            Slot cleared, no ``drop``
-``fec_mode`` changes                           Every slot cleared at the next edge, in both
-                                               directions
+``restart``                                    Every slot cleared at the next edge, no
+                                               ``drop``
 ============================================== =================================================
 
 Chunks have no sync header, so the slip rules of PCS mode do not apply, and
@@ -830,17 +962,18 @@ end cannot see such a slip, so ``drop`` asks the port to restart its search
 through ``fec_restart``. A candidate that misses its second marker shows that
 the front end locked on a false or displaced marker, and without ``drop``
 it would stay locked with no marker ever seen. A loss of ``blk_lock[0]`` or
-a mode change needs no ``drop``, because the front end is already searching.
-``fec_mode`` is registered in the engine, so a change is seen one cycle
-after it reaches the input.
+a restart needs no ``drop``, because the front end is already searching.
 
-The engine synthesizes to 2,930 cells with the RS-FEC compare, against 2,565
-without it in the same run. The worst core-clock slack is +25 ps at 1.74 ns,
-on the interval x 5 sum, which is formed from ``marker_cfg.interval`` with
-half a cycle of input delay.
+The engine synthesizes to 2,873 cells with the RS-FEC compare. The worst
+core-clock slack of the unit alone is +3 ps at 1.74 ns, on the interval x 5
+sum, because the unit run gives ``interval`` half a cycle of input delay. In
+the port ``interval`` comes straight from a register.
 
 ``dv/unit/tb_marker_lock.sv`` checks that ``drop`` never pulses in PCS mode
-and that every slot locks again after a short spell of RS-FEC mode.
+and that every slot locks again after a short spell of RS-FEC mode. It
+raises ``restart`` with every new mode and interval, as the port does, and
+leaves the interval field of ``marker_cfg`` at zero, so every lock shows that
+the engine counts against ``interval``.
 ``dv/unit/tb_marker_lock_fec.sv`` runs four engines and the round window in
 RS-FEC mode on chunk streams of its own, each physical lane carrying a
 random FEC lane (a new assignment after every mode change) with marker
@@ -1011,14 +1144,29 @@ cycles, so the occupancy of the earliest ring stays within D + 3. A ring can
 gain at most one entry per cycle and the fault takes two cycles to act, so
 no ring overflows its D + 8 entries before the fault.
 
-4.3.7 Enable and reset
-~~~~~~~~~~~~~~~~~~~~~~
+4.3.7 Enable, restart and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With ``enable`` low the port does not align, and an aligned port drops
 ``aligned`` without a fault. Blocks are still written, so the rings keep
 their latest markers. The core reset clears all control state, including
 the ring pointers, ages and the window. ``out_valid``, ``aligned`` and
 ``fault`` are low in reset and in the first cycle after it.
+
+``restart`` and ``fec_mode`` are registered together, and the rings, the
+aligner and both readers take the mode one register later, so their mode
+changes at the edge that ends their restart cycle. The write enable is then
+decided a cycle ahead from the port's own ``fec_mode`` and ``restart``. In
+the restart cycle the unit drops alignment without a fault, clears the
+window, both readers, ``skew`` and the age and occupancy of the chunk rings,
+returns the write pointer of ring 0 to address 0, and drops the block or
+chunk written in that cycle. The other ring state is left as it is, because
+no ring is read after a restart before it has written a marker after it, so
+no entry written before the restart is delivered. ``aligned`` is low from
+the second clock edge after ``restart``. Marker lock drops its locks on the
+same pulse, so the port aligns again on the first marker round or codeword
+after the lanes lock again. A restart follows a new interval in PCS mode as
+well, although only the row reader uses the interval.
 
 4.3.8 RS-FEC mode
 ~~~~~~~~~~~~~~~~~
@@ -1085,18 +1233,10 @@ the ring size cover the two cycles that the fault takes to act. The other
 causes of section 4.3.6 apply with FEC lanes in place of PCS lanes, and a
 lane's lock or FEC lane is read from slot 0 of the map.
 
-``fec_mode`` is registered twice. When the two registers differ the unit
-restarts for one cycle. It drops alignment without a fault, clears the
-window, both readers, ``skew`` and the age and occupancy of the chunk rings,
-returns the write pointer of ring 0 to address 0, and drops the chunk or
-block written in that cycle. The other ring state is left as it is, because
-no ring is read after a restart before it has written a marker after it, so
-no entry written before the restart is delivered. ``aligned`` is low from
-the second clock edge after ``fec_mode`` changes. Marker lock drops its
-locks on the same change, so the new mode aligns on the first marker round
-or codeword after the lanes lock again. In a build with ``cfg.fec`` zero the
-mode registers are tied low, ``fec_mode`` and ``interval`` are ignored,
-``row_valid`` is low and the row reader and chunk rings are not built.
+A change of mode always comes with a restart (section 4.3.7). In a build
+with ``cfg.fec`` zero the mode registers are tied low, ``fec_mode`` and
+``interval`` are ignored, ``row_valid`` is low and the row reader and chunk
+rings are not built.
 
 4.3.9 Ports
 ~~~~~~~~~~~
@@ -1109,8 +1249,9 @@ Port        Dir    Type             Description
 clk         in     logic            Core clock
 rst_n       in     logic            Core reset, active low
 enable      in     logic            Port enable
-fec_mode    in     logic            RS-FEC mode, a change restarts the unit
-interval    in     logic [15:0]     Marker interval register, in blocks
+fec_mode    in     logic            RS-FEC mode (section 3.13)
+restart     in     logic            Port restart, one-cycle pulse
+interval    in     logic [15:0]     Marker interval of the port, in blocks
 in_valid    in     logic [3:0]      Block valid per physical lane
 in_blk      in     ml_blk_t [3:0]   Block, slot, tag and marker flag
 map         in     ml_map_t [3:0]   Marker lock and lane number per slot
@@ -1136,8 +1277,9 @@ the FIFO is descrambled and its blocks are classified in the same cycle as
 it moves into the decode stage. The decode stage tracks the open frame and
 fills the output registers. A word accepted at edge n leaves at edge n + 2
 when the FIFO is empty. ``in_ready`` is low during reset and in the first
-cycle after it, and falls only when the FIFO holds two words, which happens
-only after a word was split.
+cycle after it, in RS-FEC mode and in the abort cycle of a port restart, and
+otherwise falls only when the FIFO holds two words, which happens only after
+a word was split.
 
 The descrambler is ``mtsu_descrambler``. It keeps the last 58 payload bits
 of the aggregate stream and computes out[j] = in[j] ^ in[j - 39] ^ in[j - 58]
@@ -1198,17 +1340,21 @@ with ``start_valid`` in the same cycle. The start record gives the start
 number, the PCS lane 4 x ``word`` + ``sof_blk``, and the ``phys``, ``tag``
 and ``depth`` of the start block. Its ``fault`` is that block's ``perr``.
 Start numbers are 16 bits, begin at 0 after reset and wrap. ``cancel``
-pulses with every ``eof_cancel``. ``blk_err`` pulses once for each output
-word that has one or more of the stray blocks in the table, so it counts
-words rather than blocks.
+pulses with every ``eof_cancel``. ``blk_err`` gives the number of stray
+blocks of the table in each output word or part of a word (0 to 4, a width of
+``BLK_ERR_W``), and is zero in the cycle of an abort.
 
 A marker word goes to ``mrk`` under ``mrk_valid`` with its word index and
 the ``perr``, ``phys``, ``depth`` and ``tag`` of each block, and produces no
 output word. It never touches the open frame.
 
-A ``fault`` pulse or a falling ``aligned`` aborts the stream. The FIFO and
-the decode stage are flushed, so accepted words that have not been decoded
-are discarded. If a frame is open it ends with an output word that carries
+A ``fault`` pulse, a falling ``aligned`` or a port restart (``restart``)
+aborts the stream. The FIFO and the decode stage are flushed, so accepted
+words that have not been decoded are discarded. The decoder registers
+``restart`` together with ``fec_mode``, so the port's input delay never
+reaches the abort logic, and a restart aborts in the first cycle of the new
+mode. Neither input is ready in that cycle, because a word taken then would
+be flushed with the old stream. If a frame is open it ends with an output word that carries
 only an ``eof`` at block 0 with no bytes, ``eof_err`` set, ``eof_cancel``
 when no data byte had been delivered, and ``eof_perr`` as collected so far.
 Start numbers continue across an abort.
@@ -1219,12 +1365,11 @@ Start numbers continue across an abort.
 In RS-FEC mode the words come from the RS-FEC decoder on ``fec_valid``,
 ``fec_ready`` and ``fec_word`` (``fec_word_t``), one 257-bit transcoded block
 per transfer, and ``in_ready`` stays low. In PCS mode ``fec_ready`` stays
-low. The decoder samples ``fec_mode`` into a register and applies it one
-cycle later, so the port's input delay never reaches the abort logic. The
-cycle in which the sampled and the applied mode differ aborts the stream
-exactly as a port fault does (section 4.4). The mode leaves reset as PCS
-mode, and a build with ``cfg.fec`` zero has no transcoder and reads the mode
-as zero.
+low. The port sends a restart with every change of ``fec_mode``, and the
+decoder applies the new mode in the cycle in which the registered restart
+aborts the stream (section 4.4). The decoder keeps no copy of the previous
+mode. The mode leaves reset as PCS mode, and a build with ``cfg.fec`` zero
+has no transcoder and reads the mode as zero.
 
 ``mtsu_fec_transcode`` holds one word in a register stage ahead of the FIFO
 and turns it into four 66-bit blocks of scrambled payload, so the FIFO, the
@@ -1235,9 +1380,10 @@ of the first control block must be restored a cycle before the descrambler
 sees the word. Both copies advance over the same words in the same order,
 so they never differ. A word accepted at edge n leaves at edge n + 3 when
 the FIFO is empty, one cycle later than in PCS mode. ``fec_ready`` is low
-during reset and until the applied mode is RS-FEC (two cycles after reset or
-a change of ``fec_mode``), while the stage holds a word that the FIFO cannot
-take, and for at least one cycle at each marker event.
+during reset and in the first cycle after it, while the applied mode is PCS,
+in the abort cycle of a restart (so it rises two cycles after a change of
+``fec_mode`` at the earliest), while the stage holds a word that the FIFO
+cannot take, and for at least one cycle at each marker event.
 
 The stage rebuilds a transcoded block ``xc`` as follows.
 
@@ -1298,6 +1444,7 @@ parameter.
 Port           Dir    Type          Description
 ============== ====== ============= ============================================
 fec_mode       in     logic         RS-FEC mode, a core-domain level
+restart        in     logic         Port restart, a one-cycle pulse
 fec_valid      in     logic         Transcoded block valid
 fec_ready      out    logic         Transcoded block accepted
 fec_word       in     fec_word_t    Transcoded block, slot, marks and tags
@@ -1320,8 +1467,10 @@ then predicts every frame byte, start record (number, position, tags and
 fault) and marker event, in order. The run sweeps each of the 15 types as the
 first control block after data blocks at each of the four positions, and
 injects unknown kept nibbles, words with no control flag, ``err`` inside
-frames, a port fault, a drop of ``aligned``, a core reset in mid-traffic and
-a mode change each way with a frame open.
+frames, a port fault, a drop of ``aligned``, a port restart with the mode
+kept, a core reset in mid-traffic and a mode change each way with its restart
+pulse, each with a frame open. The PCS run also has a restart with the mode
+kept and a frame open.
 
 4.5 Lane-time tracker
 ---------------------
@@ -1545,6 +1694,7 @@ Port              Direction Meaning
 ``aligned``       in        Deskew alignment
 ``fault``         in        Port fault pulse
 ``fec_mode``      in        RS-FEC mode of the port, a level
+``restart``       in        Port restart, a one-cycle pulse
 ``start_valid``   in        Start record qualifier
 ``start``         in        Start record (``start_rec_t``)
 ``mrk_valid``     in        Marker word qualifier
@@ -1688,11 +1838,12 @@ depth's bits 3:0, 7:4 and 9:8, and bits 9:8 are zero in PCS mode.
 A clear event empties the set, discards the round in progress with its
 queued marker words and tags in flight, and lasts until a complete new round
 has been mapped. The clear events are a ``fault`` pulse, a change of
-``aligned`` from the previous cycle, a change of ``fec_mode`` and any
-``trk_reacq`` pulse. ``fec_mode`` is registered before it is compared, so its
-clear comes one cycle after the change, in the cycle in which the unit takes
-the new mode. After reset both are taken as low, so a high ``aligned`` or
-``fec_mode`` in the first cycle counts as a change. A marker word that arrives in the cycle of a clear belongs to
+``aligned`` from the previous cycle, a ``restart`` pulse and any
+``trk_reacq`` pulse. ``restart`` and ``fec_mode`` are registered together
+before they reach the clear fanout, so a restart clears one cycle after its
+pulse, in the cycle in which the unit takes the new mode. After reset
+``aligned`` is taken as low, so a high ``aligned`` in the first cycle counts
+as a change. A marker word that arrives in the cycle of a clear belongs to
 the next round.
 
 4.6.4 Timing
@@ -1779,8 +1930,9 @@ parity error or a deskew parity error in the tag's chunk, and makes the
 stamp invalid. The other status rules of section 4.6.6 apply with FEC lanes
 in place of PCS lanes.
 
-A change of ``fec_mode`` is a port restart. It clears the set like a port
-fault (section 4.6.3), and the stamps of starts in flight at the change are
+The port sends a restart with every change of ``fec_mode``, and the unit
+keeps no copy of the previous mode. The restart clears the set like a port
+fault (section 4.6.3), and the stamps of starts in flight at the restart are
 invalid.
 
 4.6.8 Implementation results
@@ -1851,10 +2003,12 @@ W(c) + p × B (interface specification, section 10.6). The testbench adds
 starts at the first and the last codeword bit, a start fault, a start depth
 25 chunks off, a marker chunk parity error on a random FEC lane, after which
 stamps are invalid until the next clean set, a degraded tracker on another
-FEC lane and a time step. It then switches back to PCS mode. Both mode
-changes must clear the set, and the offset outputs must read zero whenever
-no set is held. The largest error in RS-FEC mode was 4 tb units over seeds 1
-to 6 in both simulators. Seed 6 in the four-state simulator fails the PCS
+FEC lane and a time step. It then switches back to PCS mode. Every mode
+change comes with a restart pulse, and each mode also has a restart with the
+mode kept and starts in flight, as on a change of the marker interval. Both
+mode changes and both restarts must clear the set one cycle after the pulse,
+and the offset outputs must read zero whenever no set is held. The largest
+error in RS-FEC mode was 4 tb units over seeds 1 to 6 in both simulators. Seed 6 in the four-state simulator fails the PCS
 part's demand for a stamp made invalid by the coarse check alone, as it did
 before the RS-FEC mode was added. The stamps of the PCS part, seed 1, were identical
 in every bit to those of the revision before the RS-FEC mode in both
@@ -2469,8 +2623,11 @@ e + 3. A set and a clear in one cycle leave the bit set.
 
 Each port page counts the fields of its ``port_evt_t`` in one
 ``mtsu_count_bank``, and six of them also set the port's bits of IRQ_STATUS.
-The following table gives the counter and the interrupt source of every
-field.
+``blk_err`` carries up to four error blocks per cycle, so BLK_ERR_CNT is a
+32-bit accumulator of its own outside the bank. Its count is registered like
+the other events before it is added, so a read sees the same exact value and
+the same timing. The following table gives the counter and the interrupt
+source of every field.
 
 ================= =============== ===============
 Field             Counter         Source
