@@ -32,6 +32,8 @@ extern "C" {
 #define FRAC_PER_NS   65536.0
 #define MAX_RATE_SEGMENTS 1024
 #define MAX_SKEW_STEPS 16
+#define MAX_INTERVAL_STEPS 16
+#define SKEW_MARGIN_ROUNDS 1024
 #define TWO_PI        6.283185307179586
 
 #define HDR_DATA      2u
@@ -157,6 +159,12 @@ typedef struct {
   int       offset_count;
 } port_t;
 
+/* marker interval in force from a marker round on */
+typedef struct {
+  long long round;
+  int       interval;
+} interval_step_t;
+
 typedef struct {
   double    t;
   long long sec;
@@ -179,6 +187,12 @@ typedef struct {
 static int     model_ports = 1;
 static int     model_interval = 16384;
 static int     marker_table[MTSU_MODEL_PCS];
+
+/* Marker schedule of every port's link. Without steps a marker round is a
+ * multiple of model_interval. Each step starts at a marker round of the
+ * schedule before it. */
+static interval_step_t interval_steps[MAX_INTERVAL_STEPS];
+static int     interval_step_count;
 static port_t *ports[MTSU_MODEL_PORTS];
 
 /* clock noise of every lane, kept across mtsu_model_init */
@@ -370,6 +384,7 @@ void mtsu_model_init(int nports, int seed)
   model_ports = nports < 1 ? 1 : (nports > MTSU_MODEL_PORTS ? MTSU_MODEL_PORTS : nports);
   pick_rng = 0xD6E8FEB86659FD93ULL * (uint64_t)(seed + 1);
   model_interval = 16384;
+  interval_step_count = 0;
   for (i = 0; i < MTSU_MODEL_PCS; i++) {
     marker_table[i] = marker_default[i];
   }
@@ -439,11 +454,116 @@ int mtsu_model_marker(int lane)
 void mtsu_model_set_interval(int interval)
 {
   model_interval = interval;
+  interval_step_count = 0;
 }
 
 int mtsu_model_interval(void)
 {
   return model_interval;
+}
+
+/* ==========================================================================
+ * Marker schedule
+ * ========================================================================== */
+
+static void interval_step_of(long long round, long long *start, int *interval)
+{
+  int i;
+
+  *start = 0;
+  *interval = model_interval;
+  for (i = interval_step_count - 1; i >= 0; i--) {
+    if (round >= interval_steps[i].round) {
+      *start = interval_steps[i].round;
+      *interval = interval_steps[i].interval;
+      return;
+    }
+  }
+}
+
+static int marker_round(long long round)
+{
+  long long start;
+  int interval;
+
+  if (round < 0) {
+    return 0;
+  }
+  interval_step_of(round, &start, &interval);
+  return (round - start) % interval == 0;
+}
+
+int mtsu_model_marker_round(long long round)
+{
+  return marker_round(round);
+}
+
+long long mtsu_model_next_marker_round(long long round)
+{
+  long long start;
+  int interval;
+
+  round = round < 0 ? 0 : round;
+  interval_step_of(round, &start, &interval);
+  return start + (round - start + interval - 1) / interval * interval;
+}
+
+long long mtsu_model_markers_through(long long round)
+{
+  long long count;
+  int i;
+
+  if (round < 0) {
+    return 0;
+  }
+  if (interval_step_count == 0) {
+    return round / model_interval + 1;
+  }
+  count = 0;
+  for (i = 0; i < interval_step_count && interval_steps[i].round <= round; i++) {
+    long long last = round;
+
+    if (i + 1 < interval_step_count && interval_steps[i + 1].round <= round) {
+      last = interval_steps[i + 1].round - 1;
+    }
+    count += (last - interval_steps[i].round) / interval_steps[i].interval + 1;
+  }
+  return count;
+}
+
+/* The link of every port keeps its markers up to the first marker round
+ * that no port has generated yet, and from that round on sends them every
+ * interval rounds. A change that has not reached its round yet is
+ * replaced. */
+long long mtsu_model_change_interval(int interval)
+{
+  long long newest = 0;
+  long long round;
+  int i;
+
+  for (i = 0; i < MTSU_MODEL_PORTS; i++) {
+    if (ports[i] != NULL && ports[i]->next_round > newest) {
+      newest = ports[i]->next_round;
+    }
+  }
+  if (interval_step_count == 0) {
+    interval_steps[0].round = 0;
+    interval_steps[0].interval = model_interval;
+    interval_step_count = 1;
+  }
+  while (interval_step_count > 1 && interval_steps[interval_step_count - 1].round >= newest) {
+    interval_step_count--;
+  }
+  if (interval_step_count == MAX_INTERVAL_STEPS) {
+    fprintf(stderr, "mtsu_model: more than %d marker interval changes\n", MAX_INTERVAL_STEPS);
+    exit(2);
+  }
+  round = mtsu_model_next_marker_round(newest);
+  interval_steps[interval_step_count].round = round;
+  interval_steps[interval_step_count].interval = interval;
+  interval_step_count++;
+  model_interval = interval;
+  return round;
 }
 
 void mtsu_model_set_ppm(int port, double ppm)
@@ -490,7 +610,7 @@ static void skew_change(port_t *p, int k, int bits)
   }
 
   round = round <= 0 ? 0 : (round + BLOCK_BITS - 1) / BLOCK_BITS;
-  round = ((round + model_interval - 1) / model_interval) * model_interval;
+  round = mtsu_model_next_marker_round(round);
   if (n == 0) {
     p->timing[k][0].round = 0;
     p->timing[k][0].skew = p->skew[k];
@@ -631,11 +751,11 @@ double mtsu_model_next_marker_time(int port, int pcs_lane, double t_ns)
 {
   const port_t *p = port_of(port, __func__);
   double round_ns = 5.0 * BLOCK_BITS * p->period / 64.0;
-  long long r = (long long)floor((t_ns - p->phase[0]) / round_ns) - 2 * model_interval;
+  long long r = (long long)floor((t_ns - p->phase[0]) / round_ns) - SKEW_MARGIN_ROUNDS;
 
-  r = r < 0 ? 0 : (r / model_interval) * model_interval;
+  r = mtsu_model_next_marker_round(r);
   while (block_time(p, pcs_lane, r) < t_ns) {
-    r += model_interval;
+    r = mtsu_model_next_marker_round(r + 1);
   }
   return block_time(p, pcs_lane, r);
 }
@@ -857,7 +977,7 @@ static void frame_new(port_t *p, int len, long long round, int lane, int options
   if (p->last_term) {
     f->flags |= MTSU_FR_AFTER_TERM;
   }
-  if (round % model_interval == 1) {
+  if (marker_round(round - 1)) {
     f->flags |= MTSU_FR_MARKER_GAP;
   }
   p->frame_index = p->frame_count;
@@ -941,7 +1061,7 @@ static block_t aggregate_block(port_t *p, int port, long long round, int lane)
   if (p->directed_count > 0) {
     directed_t *d = &p->directed[p->directed_head];
 
-    if ((d->options & MTSU_DIR_AFTER_MARKER) && round % model_interval != 1) {
+    if ((d->options & MTSU_DIR_AFTER_MARKER) && !marker_round(round - 1)) {
       return idle_block();
     }
     if ((d->options & MTSU_DIR_LAST_LANE) && mtsu_fec_on(port)) {
@@ -1001,7 +1121,7 @@ static void round_generate(port_t *p, int port)
   block_t *row = p->ring[r % RING_ROUNDS];
   int k;
 
-  if (r % model_interval == 0) {
+  if (marker_round(r)) {
     for (k = 0; k < MTSU_MODEL_PCS; k++) {
       row[k] = marker_block(k, p->bip[k]);
       p->bip[k] = bip_fold(0, &row[k]);
@@ -1081,11 +1201,11 @@ static void flip_add(port_t *p, int phys, long long n)
   long long b = n / MTSU_MODEL_SLOTS - p->skew[k];
   long long round = b / BLOCK_BITS;
   int bit = (int)(b % BLOCK_BITS);
-  long long block = (round - round / model_interval - 1) * MTSU_MODEL_PCS + k;
+  long long block = (round - mtsu_model_markers_through(round)) * MTSU_MODEL_PCS + k;
   hit_t *h = &p->hits[p->hit_count];
 
   p->flips[phys][p->flip_count[phys]++] = n;
-  if (b < 0 || round % model_interval == 0) {
+  if (b < 0 || marker_round(round)) {
     return;
   }
   h->first = block;
@@ -1114,7 +1234,7 @@ static int data_line_bit(const port_t *p, int phys, long long n)
 {
   long long b = lane_bit(p, phys, n);
 
-  return b >= 0 && (b / BLOCK_BITS) % model_interval != 0;
+  return b >= 0 && !marker_round(b / BLOCK_BITS);
 }
 
 void mtsu_model_bit_error(int port, int phys, int count)

@@ -60,6 +60,16 @@ int    mtsu_model_marker(int lane);
 void   mtsu_model_set_interval(int interval);
 int    mtsu_model_interval(void);
 
+/* Marker interval of every port's link from its next marker round that no
+ * port has generated yet, which is returned. */
+long long mtsu_model_change_interval(int interval);
+
+/* marker schedule: whether a round is a marker round, the first marker
+ * round at or after a round, and the marker rounds from round 0 to a round */
+int       mtsu_model_marker_round(long long round);
+long long mtsu_model_next_marker_round(long long round);
+long long mtsu_model_markers_through(long long round);
+
 /* transmit geometry of one port, fixed before the first lane word */
 void   mtsu_model_set_ppm(int port, double ppm);
 void   mtsu_model_set_skew(int port, int pcs_lane, int bits);

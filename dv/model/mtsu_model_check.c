@@ -48,6 +48,18 @@ static rx_frame_t rx[MAX_FRAMES];
 static int        rx_count;
 static int        failures;
 
+/* marker schedule, moved to a new interval at a marker round when asked */
+static long long  switch_round = -1;
+static int        new_interval;
+
+static int expect_marker(long long round)
+{
+  if (switch_round >= 0 && round >= switch_round) {
+    return (round - switch_round) % new_interval == 0;
+  }
+  return round % INTERVAL == 0;
+}
+
 static void fail(const char *what, int a, int b)
 {
   if (failures < 20) {
@@ -137,6 +149,7 @@ int main(int argc, char **argv)
   int seed = argc > 1 ? atoi(argv[1]) : 1;
   double ppm = argc > 2 ? atof(argv[2]) : 80.0;
   int bit_errors = argc > 3 ? atoi(argv[3]) : 0;
+  int change = argc > 4 ? atoi(argv[4]) : 0;
   int l;
   int s;
   int k;
@@ -176,6 +189,14 @@ int main(int argc, char **argv)
 
   /* lane words, with data bit errors spread over the run when asked */
   for (c = 0; c < WORDS; c++) {
+    if (change > 0 && c == WORDS / 3) {
+      new_interval = change;
+      switch_round = mtsu_model_change_interval(change);
+      printf("interval %d from round %lld\n", change, switch_round);
+      if (switch_round % INTERVAL != 0) {
+        fail("interval change off a marker round", (int)switch_round, 0);
+      }
+    }
     if (bit_errors > 0 && c % (WORDS / bit_errors) == 1000 && c < WORDS - 2000) {
       mtsu_model_data_bit_error(0, (c / (WORDS / bit_errors)) % 4, 1);
     }
@@ -200,8 +221,11 @@ int main(int argc, char **argv)
       sl->first_marker = -1;
       for (i = 0; i < sl->blocks; i++) {
         int id = marker_lane(sl, i);
+        if (sl->lane >= 0 && expect_marker(i - sl->first_marker) && id != sl->lane) {
+          fail("missing marker", 5 * l + s, i);
+        }
         if (id >= 0) {
-          if (sl->lane >= 0 && (sl->lane != id || (i - sl->first_marker) % INTERVAL != 0)) {
+          if (sl->lane >= 0 && (sl->lane != id || !expect_marker(i - sl->first_marker))) {
             fail("marker spacing", 5 * l + s, i);
           }
           if (sl->lane < 0) {
@@ -227,7 +251,7 @@ int main(int argc, char **argv)
     slot_t *sl = by_lane[k];
     uint8_t bip = 0;
     for (i = sl->first_marker; i < sl->blocks; i++) {
-      if ((i - sl->first_marker) % INTERVAL == 0 && i > sl->first_marker) {
+      if (expect_marker(i - sl->first_marker) && i > sl->first_marker) {
         uint8_t bip3 = (uint8_t)(sl->payload[i] >> 24);
         uint8_t bip7 = (uint8_t)(sl->payload[i] >> 56);
         if ((bip3 != bip || bip7 != (uint8_t)~bip) && bit_errors == 0) {
@@ -249,7 +273,7 @@ int main(int argc, char **argv)
   for (round = 0; round < rounds; round++) {
     double w = 1e30;
 
-    if (round % INTERVAL == 0) {
+    if (expect_marker(round)) {
       continue;
     }
     for (k = 0; k < 20; k++) {

@@ -326,10 +326,8 @@ long long mtsu_fec_codeword_now(int port)
 
 long long mtsu_fec_next_marker(int port, long long cw)
 {
-  long long per = mtsu_model_interval() / 4;
-
   (void)fec_of(port, __func__);
-  return ((cw + per - 1) / per) * per;
+  return (mtsu_model_next_marker_round(4 * cw) + 3) / 4;
 }
 
 /* Codeword bit of payload bit 0 of PCS lane lane's block in round. A start
@@ -358,18 +356,17 @@ int mtsu_fec_start_lane(int port, long long round, int lane, int ctrl_before)
 
 static int is_marker_codeword(long long cw)
 {
-  return (4 * cw) % mtsu_model_interval() == 0;
+  return mtsu_model_marker_round(4 * cw);
 }
 
 /* data block numbers of a codeword, as the frame records count them */
 static void codeword_blocks(long long cw, long long *first, long long *last)
 {
-  long long interval = mtsu_model_interval();
   long long r0 = 4 * cw + (is_marker_codeword(cw) ? 1 : 0);
-  long long markers = (4 * cw) / interval;
+  long long r3 = 4 * cw + 3;
 
-  *first = (r0 - markers - 1) * ROUND_LANES;
-  *last = (4 * cw + 3 - markers - 1) * ROUND_LANES + ROUND_LANES - 1;
+  *first = (r0 - mtsu_model_markers_through(r0)) * ROUND_LANES;
+  *last = (r3 - mtsu_model_markers_through(r3)) * ROUND_LANES + ROUND_LANES - 1;
 }
 
 static void put_bits(uint16_t *cw, int *at, uint64_t value, int count)

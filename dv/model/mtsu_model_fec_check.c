@@ -33,6 +33,18 @@ static long long blk_round[MAX_BLOCKS];
 static int      blk_lane[MAX_BLOCKS];
 static int      failures;
 
+/* marker schedule, moved to a new interval at a marker round when asked */
+static long long switch_round = -1;
+static int      new_interval;
+
+static int expect_marker(long long round)
+{
+  if (switch_round >= 0 && round >= switch_round) {
+    return (round - switch_round) % new_interval == 0;
+  }
+  return round % INTERVAL == 0;
+}
+
 /* the model's scrambled rounds, saved as they are generated */
 #define MAX_ROUNDS (MAX_CW * 4 + 64)
 static uint8_t  sent_hdr[MAX_ROUNDS][20];
@@ -195,6 +207,7 @@ int main(int argc, char **argv)
   double ppm = argc > 2 ? atof(argv[2]) : 100.0;
   int errors = argc > 3 ? atoi(argv[3]) : 0;
   int skew = argc > 4 ? atoi(argv[4]) : 64;
+  int change = argc > 5 ? atoi(argv[5]) : 0;
   int codewords;
   int blocks = 0;
   int decoded[3] = {0, 0, 0};
@@ -248,6 +261,14 @@ int main(int argc, char **argv)
       mtsu_model_round_blocks(0, sent_rounds, sent_hdr[sent_rounds], sent_payload[sent_rounds]);
       sent_rounds++;
     }
+    if (change > 0 && c == WORDS / 3) {
+      new_interval = change;
+      switch_round = mtsu_model_change_interval(change);
+      printf("interval %d from round %lld\n", change, switch_round);
+      if (switch_round % INTERVAL != 0) {
+        fail("interval change off a marker round", switch_round, 0);
+      }
+    }
     if (errors == 4 && c == SWITCH) {
       mtsu_model_set_fec(0, 1);
     }
@@ -291,7 +312,7 @@ int main(int argc, char **argv)
     uint16_t sym[MTSU_RS_N];
     mtsu_rs_result_t res;
     double wire = 1e18;
-    int marker = (4 * cw) % INTERVAL == 0;
+    int marker = expect_marker(4 * cw);
     int slot;
 
     memset(sym, 0, sizeof(sym));
