@@ -1016,6 +1016,7 @@
   `include "mtsu_tb_tests_time.svh"
   `include "mtsu_tb_tests_fcs.svh"
   `include "mtsu_tb_tests_fec.svh"
+  `include "mtsu_tb_tests_interval.svh"
 
   // The reference, servo and PPS output tests run in processes of their own.
   // A simulator that inlines tasks into their caller's process then builds
@@ -1039,6 +1040,9 @@
   bit    group_fec_go = 1'b0;
   bit    group_fec_done = 1'b0;
   bit    group_fec_found = 1'b0;
+  bit    group_interval_go = 1'b0;
+  bit    group_interval_done = 1'b0;
+  bit    group_interval_found = 1'b0;
 
   initial begin
     wait (group_ref_go);
@@ -1074,6 +1078,12 @@
     wait (group_fec_go);
     run_fec_test(group_test, group_fec_found);
     group_fec_done = 1'b1;
+  end
+
+  initial begin
+    wait (group_interval_go);
+    run_interval_test(group_test, group_interval_found);
+    group_interval_done = 1'b1;
   end
 
   // ==========================================================================
@@ -1138,6 +1148,11 @@
         end
         if (!group_ref_found && !group_servo_found && !group_pps_found && !group_time_found &&
             !group_fcs_found && !group_fec_found) begin
+          group_interval_go = 1'b1;
+          wait (group_interval_done);
+        end
+        if (!group_ref_found && !group_servo_found && !group_pps_found && !group_time_found &&
+            !group_fcs_found && !group_fec_found && !group_interval_found) begin
           $fatal(1, "unknown test %s", name);
         end
       end
