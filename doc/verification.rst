@@ -145,6 +145,12 @@ Markers are not scrambled and do not advance the scrambler. BIP3 is the
 bit-interleaved parity of the lane since the previous marker, and BIP7 its
 complement.
 
+A test can move the marker interval of every port's link during a run. The
+links keep their markers up to the first marker round that no port has
+generated yet, and from that round on send them at the new interval. Rounds
+keep their numbers and wire times, so only the choice of marker rounds
+changes.
+
 Each PCS lane is delayed by its skew in PCS-lane bits and placed in one slot
 of one physical lane, and the five slots of a physical lane are interleaved
 bit by bit. Serial bit n of physical lane l carries bit n div 5 - skew of the
@@ -296,8 +302,12 @@ the receiver found, and the FCS result of every frame is compared with the
 model's prediction. A third argument injects that many data bit errors. The
 frames are then paired by start block, every frame that is not hit must
 arrive whole with its predicted flags, and a hit frame that arrives altered
-must fail its FCS check. It also checks the time-of-day arithmetic across a
-rollover and a step, and the PPS code.
+must fail its FCS check. A fourth argument moves the link from the interval
+of 512 blocks to the one given, a third of the way through the run, and the
+check then expects every marker at the new spacing from the round that the
+model returns, with BIP over the interval that ends at it. It passed for
+seeds 1 to 4 at 256 and 1,024 blocks, at +80 and -100 ppm. It also checks the time-of-day
+arithmetic across a rollover and a step, and the PPS code.
 
 3. Checks
 =========
@@ -595,6 +605,11 @@ rate_limit_stamps       Frames of 64 to 256 bytes on one port. After 20 us at th
                         there for 22,000 edges                                           and a slope of the mean error
                                                                                          over the lane within 0.7 ps per
                                                                                          lane of that at the nominal rate
+interval_change         MARKER_INTERVAL and the link of both ports move together from    Alignment and marker lock dropped
+                        1,024 to 512 and then to 2,048 blocks under traffic and random   with block lock kept, valid
+                        TREADY, each write placed 2 to 4 us before the link's first      stamps within two new intervals,
+                        marker at the new interval                                       usable stamps and frames flowing
+                                                                                         after them
 ======================= ================================================================ ==================================
 
 4.1 Reference capture tests
@@ -916,7 +931,11 @@ and every frame's bytes and wire time with the model's records. Its third
 argument adds no errors (0), 1 to 7 symbol errors in 60 % of the codewords
 (1), 8 to 16 in 10 % (2), or one directed case of each kind (3), or starts
 the port in PCS mode and changes it to RS-FEC mode after 3,000 lane words
-(4). A fourth argument gives the largest skew in blocks (64 unless given).
+(4). A fourth argument gives the largest skew in blocks (64 unless given),
+and a fifth moves the link from the interval of 256 blocks to the one given
+a third of the way through the run, where the check expects the marker
+codewords of the new interval. It passed for seeds 1 to 6 in cases 0 to 3
+at 512 and 1,024 blocks, at +80 and -100 ppm.
 The check passed for seeds 1 to 6 in all five cases at +80 and -100 ppm,
 and for seeds 7 and 8 in cases 0, 1 and 4 with skew up to 133 blocks. A
 clean run of 24,000 lane words per lane compares about 91,600 blocks and
@@ -974,6 +993,13 @@ fec_parity_marker       time or once the earliest lane's marker chunk is in its 
 fec_deskew_limit        The FEC lane on physical lane 1 at exactly the deskew depth,     As deskew_limit
                         then at the depth plus 5 blocks and back, at depths 16, 64 and
                         128
+fec_interval_change     The interval_change stimulus in RS-FEC mode, where every lane    As interval_change, and FEC_STATUS
+                        must also drop its FEC lane lock before the link's next marker   as at bring-up after realignment
+fec_interval_round      With the link at 1,024 blocks, MARKER_INTERVAL is written 1,026  No disturbance without a restart,
+                        and 1,027 (no restart), 1,030 (the port uses 1,028 and must stay no alignment or valid stamp at
+                        unaligned), 1,024, 1,026, 1,027, 1,030 and 1,026 again, each     1,028, valid stamps within two
+                        restart that should realign placed 2 to 4 us before a marker     intervals, INTERVAL_ROUNDED as
+                                                                                         written
 ======================= ================================================================ ==================================
 
 All 28 RS-FEC rows pass in both simulators on the design with the RS-FEC
