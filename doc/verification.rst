@@ -605,11 +605,11 @@ rate_limit_stamps       Frames of 64 to 256 bytes on one port. After 20 us at th
                         there for 22,000 edges                                           and a slope of the mean error
                                                                                          over the lane within 0.7 ps per
                                                                                          lane of that at the nominal rate
-interval_change         MARKER_INTERVAL and the link of both ports move together from    Alignment and marker lock dropped
+interval_change         MARKER_INTERVAL and the link of every port move together from    Alignment and marker lock dropped
                         1,024 to 512 and then to 2,048 blocks under traffic and random   with block lock kept, valid
-                        TREADY, each write placed 2 to 4 us before the link's first      stamps within two new intervals,
-                        marker at the new interval                                       usable stamps and frames flowing
-                                                                                         after them
+                        TREADY, on two ports and on one port at depth 128 with skew up   stamps within two new intervals,
+                        to the depth, each write placed 1.5 to 2.5 us plus the skew      usable stamps and frames flowing
+                        before the link's first marker at the new interval               after them
 ======================= ================================================================ ==================================
 
 4.1 Reference capture tests
@@ -998,7 +998,7 @@ fec_interval_change     The interval_change stimulus in RS-FEC mode, where every
 fec_interval_round      With the link at 1,024 blocks, MARKER_INTERVAL is written 1,026  No disturbance without a restart,
                         and 1,027 (no restart), 1,030 (the port uses 1,028 and must stay no alignment or valid stamp at
                         unaligned), 1,024, 1,026, 1,027, 1,030 and 1,026 again, each     1,028, valid stamps within two
-                        restart that should realign placed 2 to 4 us before a marker     intervals, INTERVAL_ROUNDED as
+                        restart placed as in interval_change before a marker of the link intervals, INTERVAL_ROUNDED as
                                                                                          written
 ======================= ================================================================ ==================================
 
