@@ -148,6 +148,12 @@ Markers are not scrambled and do not advance the scrambler. BIP3 is the
 bit-interleaved parity of the lane since the previous marker, and BIP7 its
 complement.
 
+A test can move the marker interval of every port's link during a run. The
+links keep their markers up to the first marker round that no port has
+generated yet, and from that round on send them at the new interval. Rounds
+keep their numbers and wire times, so only the choice of marker rounds
+changes.
+
 Each PCS lane is delayed by its skew in PCS-lane bits and placed in one slot
 of one physical lane, and the five slots of a physical lane are interleaved
 bit by bit. Serial bit n of physical lane l carries bit n div 5 - skew of the
@@ -326,8 +332,12 @@ the receiver found, and the FCS result of every frame is compared with the
 model's prediction. A third argument injects that many data bit errors. The
 frames are then paired by start block, every frame that is not hit must
 arrive whole with its predicted flags, and a hit frame that arrives altered
-must fail its FCS check. It also checks the time-of-day arithmetic across a
-rollover and a step, and the PPS code.
+must fail its FCS check. A fourth argument moves the link from the interval
+of 512 blocks to the one given, a third of the way through the run, and the
+check then expects every marker at the new spacing from the round that the
+model returns, with BIP over the interval that ends at it. It passed for
+seeds 1 to 4 at 256 and 1,024 blocks, at +80 and -100 ppm. It also checks the time-of-day
+arithmetic across a rollover and a step, and the PPS code.
 
 3. Checks
 =========
@@ -629,6 +639,11 @@ rate_limit_stamps       Frames of 64 to 256 bytes on one port. After 20 us at th
                         there for 22,000 edges                                           and a slope of the mean error
                                                                                          over the lane within 0.7 ps per
                                                                                          lane of that at the nominal rate
+interval_change         MARKER_INTERVAL and the link of every port move together from    Alignment and marker lock dropped
+                        1,024 to 512 and then to 2,048 blocks under traffic and random   with block lock kept, valid
+                        TREADY, on two ports and on one port at depth 128 with skew up   stamps within two new intervals,
+                        to the depth, each write placed 1.5 to 2.5 us plus the skew      usable stamps and frames flowing
+                        before the link's first marker at the new interval               after them
 ======================= ================================================================ ==================================
 
 4.1 Reference capture tests
@@ -955,15 +970,19 @@ the port in PCS mode and changes it to RS-FEC mode after 3,000 lane words
 compares the error blocks outside frames, the cancelled frames and the
 frames ended with ``err`` with the model's counts, and every cut frame's
 bytes, flags and wire time with its record. A fourth argument gives the
-largest skew in blocks (64 unless given). The check passed for seeds 1 to 6
-in cases 0 to 4 at +80 and -100 ppm, and for seeds 7 and 8 in cases 0, 1
-and 4 with skew up to 133 blocks. Case 5 passed for seeds 1 to 6 at +100
-ppm, seed 7 at -100 ppm with skew up to 133 blocks and seed 8 at +80 ppm,
-with 1,035 to 1,142 error blocks outside frames and 681 to 784 frames ended
-with ``err`` per run. A clean run of 24,000 lane words per lane compares
-about 91,600 blocks and 2,100 frames. Its decoder counts equal the model's
-prediction over the codewords it captures, and 8 to 16 random symbol errors
-never decoded to another message in these runs.
+largest skew in blocks (64 unless given), and a fifth moves the link from
+the interval of 256 blocks to the one given a third of the way through the
+run, where the check expects the marker codewords of the new interval. The
+check passed for seeds 1 to 6 in cases 0 to 4 at +80 and -100 ppm, and for
+seeds 7 and 8 in cases 0, 1 and 4 with skew up to 133 blocks. Case 5 passed
+for seeds 1 to 6 at +100 ppm, seed 7 at -100 ppm with skew up to 133 blocks
+and seed 8 at +80 ppm, with 1,035 to 1,142 error blocks outside frames and
+681 to 784 frames ended with ``err`` per run. With the fifth argument it
+passed for seeds 1 to 6 in cases 0 to 3 at 512 and 1,024 blocks, at +80 and
+-100 ppm. A clean run of 24,000 lane words per lane compares about 91,600
+blocks and 2,100 frames. Its decoder counts equal the model's prediction
+over the codewords it captures, and 8 to 16 random symbol errors never
+decoded to another message in these runs.
 
 The following table lists the RS-FEC tests. Each sets FEC_CTRL through the
 register port after the port is enabled and waits for PORT_STATUS.ALIGNED,
@@ -1021,6 +1040,13 @@ fec_parity_marker       time or once the earliest lane's marker chunk is in its 
 fec_deskew_limit        The FEC lane on physical lane 1 at exactly the deskew depth,     As deskew_limit
                         then at the depth plus 5 blocks and back, at depths 16, 64 and
                         128
+fec_interval_change     The interval_change stimulus in RS-FEC mode, where every lane    As interval_change, and FEC_STATUS
+                        must also drop its FEC lane lock before the link's next marker   as at bring-up after realignment
+fec_interval_round      With the link at 1,024 blocks, MARKER_INTERVAL is written 1,026  No disturbance without a restart,
+                        and 1,027 (no restart), 1,030 (the port uses 1,028 and must stay no alignment or valid stamp at
+                        unaligned), 1,024, 1,026, 1,027, 1,030 and 1,026 again, each     1,028, valid stamps within two
+                        restart placed as in interval_change before a marker of the link intervals, INTERVAL_ROUNDED as
+                                                                                         written
 ======================= ================================================================ ==================================
 
 All 28 RS-FEC rows pass in both simulators on the design with the RS-FEC

@@ -1017,6 +1017,7 @@
   `include "mtsu_tb_tests_fcs.svh"
   `include "mtsu_tb_tests_fec.svh"
   `include "mtsu_tb_tests_fec_ctrl.svh"
+  `include "mtsu_tb_tests_interval.svh"
 
   // The reference, servo and PPS output tests run in processes of their own.
   // A simulator that inlines tasks into their caller's process then builds
@@ -1043,6 +1044,9 @@
   bit    group_ctrl_go = 1'b0;
   bit    group_ctrl_done = 1'b0;
   bit    group_ctrl_found = 1'b0;
+  bit    group_interval_go = 1'b0;
+  bit    group_interval_done = 1'b0;
+  bit    group_interval_found = 1'b0;
 
   initial begin
     wait (group_ref_go);
@@ -1084,6 +1088,12 @@
     wait (group_ctrl_go);
     run_ctrl_test(group_test, group_ctrl_found);
     group_ctrl_done = 1'b1;
+  end
+
+  initial begin
+    wait (group_interval_go);
+    run_interval_test(group_test, group_interval_found);
+    group_interval_done = 1'b1;
   end
 
   // ==========================================================================
@@ -1153,6 +1163,12 @@
         end
         if (!group_ref_found && !group_servo_found && !group_pps_found && !group_time_found &&
             !group_fcs_found && !group_fec_found && !group_ctrl_found) begin
+          group_interval_go = 1'b1;
+          wait (group_interval_done);
+        end
+        if (!group_ref_found && !group_servo_found && !group_pps_found && !group_time_found &&
+            !group_fcs_found && !group_fec_found && !group_ctrl_found &&
+            !group_interval_found) begin
           $fatal(1, "unknown test %s", name);
         end
       end
