@@ -7,7 +7,10 @@ FORMAL_OUT := $(CURDIR)/build/formal
 # proofs as folder/file:task, the task left out where a file has none, the
 # longest first so that few jobs still finish early
 FORMAL_PROOFS := frame/mtsu_frame_out:bmc \
+                 fec/mtsu_fec_dec:timing \
+                 fec/mtsu_fec_dec:write \
                  frame/mtsu_frame_out:reach \
+                 fec/mtsu_fec_dec:order \
                  frame/mtsu_frame_out:drain \
                  axil/mtsu_axil_slave \
                  pcs/mtsu_pcs_decode \
@@ -24,12 +27,21 @@ FRAME_OUT_FILES := rtl/mtsu_pkg.sv,rtl/models/mtsu_regfile_model.sv,$\
                    rtl/mtsu_frame_commit.sv,$\
                    rtl/mtsu_frame_reader.sv,rtl/mtsu_frame_out.sv
 
+# the RS-FEC decoder and its RAM models
+FEC_DEC_FILES := rtl/mtsu_pkg.sv,rtl/models/mtsu_regfile_model.sv,$\
+                 rtl/models/fakeregfile_32x46.sv,rtl/models/fakeregfile_64x64.sv,$\
+                 rtl/mtsu_ram_tile.sv,rtl/mtsu_ram_1r1w.sv,rtl/mtsu_fifo.sv,$\
+                 rtl/mtsu_fec_regroup.sv,rtl/mtsu_fec_syndrome.sv,rtl/mtsu_fec_keyeq.sv,$\
+                 rtl/mtsu_fec_inverse.sv,rtl/mtsu_fec_search.sv,rtl/mtsu_fec_cut.sv,$\
+                 rtl/mtsu_fec_buffer.sv,rtl/mtsu_fec_dec.sv
+
 # harness tops and their sources for the simulator
 FORMAL_SIMS := mtsu_fifo_props:rtl/mtsu_fifo.sv,formal/fifo/mtsu_fifo_props.sv \
                mtsu_axil_slave_props:rtl/mtsu_pkg.sv,rtl/mtsu_fifo.sv,rtl/mtsu_axil_slave.sv,formal/axil/mtsu_axil_slave_props.sv \
                mtsu_pcs_decode_props:rtl/mtsu_pkg.sv,rtl/mtsu_fifo.sv,rtl/mtsu_descrambler.sv,rtl/mtsu_fec_transcode.sv,rtl/mtsu_pcs_decode.sv,formal/pcs/mtsu_pcs_decode_props.sv \
                mtsu_cdc_fifo_props:rtl/mtsu_sync.sv,rtl/mtsu_cdc_fifo.sv,formal/cdc/mtsu_cdc_fifo_props.sv \
-               mtsu_frame_out_props:$(FRAME_OUT_FILES),formal/frame/mtsu_frame_out_props.sv
+               mtsu_frame_out_props:$(FRAME_OUT_FILES),formal/frame/mtsu_frame_out_props.sv \
+               mtsu_fec_dec_props:$(FEC_DEC_FILES),formal/fec/mtsu_fec_dec_order.sv,formal/fec/mtsu_fec_dec_props.sv
 
 .PHONY: formal formal-proofs formal-sims
 
