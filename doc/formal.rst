@@ -463,3 +463,217 @@ reached the committer 7 cycles sooner and the backlog stayed below 16. The
 simulation runs did not reach it, because their frames are longer. The
 stamp FIFO now holds 32 entries (design document, section 4.7.4), and
 ``bmc`` passes.
+
+7. RS-FEC decoder
+=================
+
+The RS-FEC decoder ``mtsu_fec_dec`` is proved as built, in its default
+configuration, by the harness ``formal/fec/mtsu_fec_dec_props.sv``. The
+checker ``mtsu_fec_dec_order`` of the same folder watches one block stream,
+and the harness places it twice: at the decoder output (``out_valid`` with
+``out_ready``) and at the write port of the block store (``cut_valid`` of
+``mtsu_fec_buffer``). All tasks are bounded, and their depths are short
+against the decoder's latency (section 7.5).
+
+7.1 Harness
+-----------
+
+Rows are free, with any data, tags, depths and marks, and follow the order
+that the regrouping expects: a row number below 20, and within a codeword
+either row 0 or the row after the previous one, with one ``am`` flag for all
+its rows. Rows may pause at any point and a row 0 may cut a codeword. After
+a clear the rows may go on from the middle of a codeword. A row in the cycle
+of a clear is dropped by the decoder and does not enter.
+
+The first codeword whose row 0 enters with the free input ``pick`` high is
+followed, so any codeword can be the followed one. Its chunk 0 tag, lane and
+depth are free constants. Bit 0 of the chunk 0 tag marks the followed
+codeword, and bit 1 of every other codeword tells whether its row 0 came
+before or after the followed one's. Only row 0 of the followed codeword
+carries its values. Its other rows and the other chunks of its row 0 carry
+the mark of a newer codeword, so a block that took its tag from the wrong
+row or lane fails the check. The followed codeword is whole once the buffer
+has committed its row 19, and it is killed when a clear, or a row 0 before
+its row 19, comes before its last block has left.
+
+The decoder has no ready toward the deskew reader and takes a row in every
+cycle. For this decoder, a stall therefore means a row that is lost or
+written over. The proof states it as room in every store of the buffer: the
+row ring has room for every row it takes, a record is free for every row 0,
+and the block store and the check result FIFO have room for every write.
+These hold only while ``out_ready`` falls for short spans (design document,
+section 3.12), for which the specification gives no number. The harness
+takes the following rule. A cycle with a row and a stalled output
+(``out_valid`` high, ``out_ready`` low) adds one to a debt, a cycle without
+a row and without a stall takes one off it, the debt never goes below zero,
+and a clear clears it. The debt may not exceed ``STALL_MAX`` (24). In
+simulation the row ring did not overflow with a limit of 56 and overflowed
+with 64 (section 7.6).
+
+7.2 Cuts
+--------
+
+No property reads block data, the ``err`` and ``bad`` marks or the marker
+chunks. The following parts are therefore cut or left to fall out of the
+cone of influence.
+
+* The macros of the row ring are black boxes whose read data are free.
+* The block store's macro model is replaced by ``formal/fec/mtsu_regfile_model.sv``,
+  because the prover does not take ``$isunknown``. A read without ``ren``,
+  or of the word being written, returns a free value, as the simulation
+  model returns X.
+* In tasks ``write`` and ``order``, ``mtsu_fec_syndrome``, ``mtsu_fec_keyeq``
+  and ``mtsu_fec_search`` are black boxes. The search results are free, one
+  in a cycle at most, and only for a codeword that the buffer holds whole and
+  has no verdict for. Task ``timing`` keeps all three, and their field
+  arithmetic leaves the cone.
+
+Tasks ``write`` and ``order`` take room in the ring and the records as given,
+and ``order`` also room in the block store and check FIFO. Task ``timing``
+proves the first two with the real search timing, and ``write`` the other two.
+
+7.3 Properties
+--------------
+
+The following table lists the properties. Those of the checker hold at both
+places of observation. The followed codeword can be any codeword, so
+``followed`` with a clear in mid-codeword states that no block of a codeword
+that entered before the clear leaves after it.
+
+==================== ================== ==========================================
+Property             Task               Statement
+==================== ================== ==========================================
+followed             write, order       Each block of the followed codeword passes
+                                        once, in slot order from 0 (from 5 for a
+                                        marker codeword) to 19, with ``am`` on slot
+                                        5 of a marker codeword only, with its own
+                                        tag, lane and depth, only after its commit,
+                                        and never after it was killed
+newer                write, order       A block of a newer codeword passes only
+                                        after the last block of the followed one,
+                                        or after the followed one was killed
+older                write, order       A block of an older codeword never passes
+                                        after the first block of the followed one
+store_count          order              No block leaves the decoder that was not
+                                        written to the block store since the last
+                                        clear
+store_order          order              The nth block to leave since the last clear
+                                        is the nth block written, with the same
+                                        slot, ``am``, tag, lane and depth, for a
+                                        write chosen freely
+ring_room            timing             The row ring has room for every row taken
+record_room          timing             A record is free for every codeword opened
+store_room           write, timing      The block store has room for every block
+check_room           write, timing      The check result FIFO has room for every
+                                        codeword
+verdict              timing             A search result comes only for a codeword
+                                        held whole without a verdict
+lag                  timing             Every committed codeword gets its search
+                                        result exactly 54 cycles after its commit
+                                        (55 after row 19 entered), and a codeword
+                                        dropped by a clear gets none
+harness, track       all                The tracking state is consistent
+bound                simulation         The last block of the followed codeword
+                                        leaves at most 143 counted cycles after its
+                                        row 0 entered
+==================== ================== ==========================================
+
+A counted cycle for ``bound`` is one in which the followed codeword's own
+rows did not pause and the output did not stall. Stalls before the followed
+codeword entered delay it without being excluded, so the bound covers the
+latency of the design document, section 4.15 (99 cycles from row 0 to block
+0 and 19 more to block 19), and up to ``STALL_MAX`` cycles of backlog. It is
+checked in the simulation runs only (section 7.5).
+
+7.4 Tasks
+---------
+
+The following table gives the tasks of ``formal/fec/mtsu_fec_dec.sby``, all
+run with ``abc bmc3``. Steps are numbered from the reset in step 0, which is
+free in later steps as well except in ``order``. The earliest step of each
+event assumes rows back to back from step 1 and, in the cut tasks, a search
+result as soon as the verdict rule allows.
+
+======== ================================ ===== ===================================
+Task     Model                            Depth Reach within the depth
+======== ================================ ===== ===================================
+timing   whole decoder                    90    first search result in step 75
+write    search, key equation and         42    blocks 0 to 13 of the first
+         syndromes cut                          codeword written, from step 28
+order    as write, reset in step 0 only   52    blocks 0 to 3 of the first codeword
+                                                out, from step 48
+======== ================================ ===== ===================================
+
+Steps 28 and 48 are the earliest that the prover found for a block write and
+a block out. Step 75 follows from ``lag`` with row 19 in step 20.
+
+7.5 Limits
+----------
+
+The depths reach only the first codeword after a reset or an early clear.
+No task sees a whole codeword leave, a second codeword follow it, or the row
+ring fill, so these are shown only by the simulation runs. Within the depth
+of ``timing`` no block reaches the output, so no stall can occur, and the
+ring holds at most four committed codewords and an open one.
+
+The tasks are bounded because every unbounded run tried gave no answer. ABC
+PDR ran 5 minutes on the whole decoder with all properties, 8 minutes on it
+with the room properties alone, 4.5 minutes on ``lag`` alone, 3 minutes on
+the room properties with the search cut to results 54 cycles after the
+commit, and 2 minutes on ``order``, each without a result. In an end-to-end
+task like ``order`` the BMC time per step roughly doubles past step 50. It
+took 143 s of solver time to depth 54, and step 55 was unfinished 50 s
+later, on the shared machine. SMT BMC with the block store kept as an array
+took 10 s per step from step 12. A task that proved the block store and
+output FIFO alone, with free writes and check results, took 89 s to reach
+depth 16 and was dropped. An unbounded proof needs invariants on each entry
+of the block store and of the records against the followed codeword's
+position.
+
+The block data, ``err``, ``bad``, ``mrk`` and ``evt`` are not checked. The
+decoder unit test checks them against its own encoder.
+
+7.6 Results
+-----------
+
+The following table gives the decoder tasks of one ``make formal`` run with
+three proofs side by side (``FORMAL_JOBS=3``), on the shared machine at a
+load average near 18 on 8 cores, and of the three tasks run alone, side by
+side, which took 2 min 41 s together. The whole target, the other proofs and
+the simulation runs included, took 6 min 58 s, and every proof and
+simulation run passed. About 3 minutes of ``timing`` under that load go to
+reading and mapping the field arithmetic of the search.
+
+============================= ========== ============ ============
+Task                          Result     make formal  Alone
+============================= ========== ============ ============
+mtsu_fec_dec, timing          PASS       367 s        162 s
+mtsu_fec_dec, write           PASS       248 s        109 s
+mtsu_fec_dec, order           PASS       118 s        73 s
+============================= ========== ============ ============
+
+The simulation run of the harness (seed 1, 200,000 cycles, ``STALL_MAX``
+24) includes rows back to back, at the line rate and with random gaps, a
+new row 0 in mid-codeword about once in 1,000 rows, a clear about once in
+800 cycles and a reset every 4,000 cycles. It delivered 123,389 blocks in
+6,485 codewords, delivered 37 followed codewords, saw 13 killed and followed
+46 block store writes to the output. The longest counted wait was 142
+cycles, and the row ring held at most 88 committed rows. The same harness
+passes in Verilator with seed 1 (126,905 blocks, 43 followed codewords, 7
+killed, a longest counted wait of 142 cycles). The following table gives the
+harness in the event-driven simulator with larger limits on the stall debt.
+
+========= ======== ================ ======================================
+STALL_MAX Seeds    Ring peak (rows) Result
+========= ======== ================ ======================================
+24        1, 2     88               pass
+48        1, 2     112              pass
+56        1, 2     120              pass
+64        1, 2     128              ``ring_room`` fails, rows written over
+72        1, 2     136              ``ring_room`` fails, rows written over
+========= ======== ================ ======================================
+
+The ring peak is 64 rows plus the debt in every run, so the decoder absorbs
+a stall debt of 56 but not 64 with rows back to back. The order and tag
+properties held in the failing runs too, because the records and the block
+store kept their room. Only the row data were lost.
