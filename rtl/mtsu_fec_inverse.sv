@@ -23,26 +23,22 @@ module mtsu_fec_inverse
   // networks in front of the one variable multiply of each stage. Zero maps
   // to zero.
 
-  // square of a field element, a linear map
-  function automatic logic [SYM_W-1:0] gf_square(input logic [SYM_W-1:0] a);
-    logic [SYM_W-1:0] result;
-    result = '0;
-    for (int i = 0; i < SYM_W; i++) begin
-      if (a[i]) begin
-        result ^= gf_alpha_pow(unsigned'(2 * i));
+  // n squarings, column q holding alpha^(q 2^n)
+  function automatic gf_matrix_t square_rows(input int times);
+    gf_matrix_t             rows;
+    logic       [SYM_W-1:0] column;
+    for (int q = 0; q < SYM_W; q++) begin
+      column = gf_alpha_pow(unsigned'(q << times));
+      for (int b = 0; b < SYM_W; b++) begin
+        rows[b][q] = column[b];
       end
     end
-    return result;
+    return rows;
   endfunction
 
-  function automatic logic [SYM_W-1:0] gf_square_n(input logic [SYM_W-1:0] a, input int times);
-    logic [SYM_W-1:0] result;
-    result = a;
-    for (int i = 0; i < times; i++) begin
-      result = gf_square(result);
-    end
-    return result;
-  endfunction
+  localparam gf_matrix_t SQUARE_1 = square_rows(1);
+  localparam gf_matrix_t SQUARE_2 = square_rows(2);
+  localparam gf_matrix_t SQUARE_4 = square_rows(4);
 
   // ==========================================================================
   // Stages
@@ -71,10 +67,10 @@ module mtsu_fec_inverse
       base_q[s] <= base_q[s-1];
     end
 
-    pow3_q    <= gf_mul(gf_square(in_value), in_value);
-    pow15_q   <= gf_mul(gf_square_n(pow3_q, 2), pow3_q);
-    pow255_q  <= gf_mul(gf_square_n(pow15_q, 4), pow15_q);
-    pow1022_q <= gf_square(gf_mul(gf_square(pow255_q), base_q[2]));
+    pow3_q    <= gf_mul(gf_apply(SQUARE_1, in_value), in_value);
+    pow15_q   <= gf_mul(gf_apply(SQUARE_2, pow3_q), pow3_q);
+    pow255_q  <= gf_mul(gf_apply(SQUARE_4, pow15_q), pow15_q);
+    pow1022_q <= gf_apply(SQUARE_1, gf_mul(gf_apply(SQUARE_1, pow255_q), base_q[2]));
   end
 
   assign out_valid = valid_q[LATENCY-1];

@@ -186,33 +186,71 @@ package mtsu_pkg;
   // GF(2^10) arithmetic
   // ==========================================================================
 
-  // product of two field elements, polynomial basis
-  function automatic logic [SYM_W-1:0] gf_mul(input logic [SYM_W-1:0] a,
-                                              input logic [SYM_W-1:0] b);
-    logic [2*SYM_W-2:0] wide;
-    wide = '0;
-    for (int i = 0; i < SYM_W; i++) begin
-      if (b[i]) begin
-        wide ^= (2*SYM_W-1)'(a) << i;
-      end
-    end
-    for (int i = 2 * SYM_W - 2; i >= SYM_W; i--) begin
-      if (wide[i]) begin
-        wide[i] = 1'b0;
-        wide[i-SYM_W+:4] ^= GF_POLY_LOW[3:0];
-      end
-    end
-    return wide[SYM_W-1:0];
-  endfunction
+  localparam int GF_ORDER = 2 ** SYM_W - 1;
+
+  // alpha^0 to alpha^(2 SYM_W - 2), which reduce the high bits of a product
+  typedef logic [2*SYM_W-2:0][SYM_W-1:0] gf_powers_t;
+
+  // multiply by a constant, row b selecting the input bits summed into bit b
+  typedef logic [SYM_W-1:0][SYM_W-1:0] gf_matrix_t;
 
   // alpha^e for a constant exponent, elaborated as a constant
   function automatic logic [SYM_W-1:0] gf_alpha_pow(input int unsigned e);
     logic [SYM_W-1:0] x;
     x = SYM_W'(1);
-    for (int unsigned i = 0; i < e % (2 ** SYM_W - 1); i++) begin
+    for (int unsigned i = 0; i < e % GF_ORDER; i++) begin
       x = {x[SYM_W-2:0], 1'b0} ^ (x[SYM_W-1] ? GF_POLY_LOW : '0);
     end
     return x;
+  endfunction
+
+  function automatic gf_powers_t gf_powers();
+    gf_powers_t powers;
+    for (int i = 0; i < 2 * SYM_W - 1; i++) begin
+      powers[i] = gf_alpha_pow(i);
+    end
+    return powers;
+  endfunction
+
+  localparam gf_powers_t GF_POWERS = gf_powers();
+
+  // product of two field elements, polynomial basis
+  function automatic logic [SYM_W-1:0] gf_mul(input logic [SYM_W-1:0] a,
+                                              input logic [SYM_W-1:0] b);
+    logic [2*SYM_W-2:0] wide;
+    logic [  SYM_W-1:0] product;
+    wide = '0;
+    for (int i = 0; i < SYM_W; i++) begin
+      wide ^= {(2 * SYM_W - 1) {b[i]}} & ((2 * SYM_W - 1)'(a) << i);
+    end
+    product = wide[SYM_W-1:0];
+    for (int i = SYM_W; i < 2 * SYM_W - 1; i++) begin
+      product ^= {SYM_W{wide[i]}} & GF_POWERS[i];
+    end
+    return product;
+  endfunction
+
+  // matrix of the multiply by alpha^e, column q holding alpha^(e + q)
+  function automatic gf_matrix_t gf_const_matrix(input int unsigned e);
+    gf_matrix_t       rows;
+    logic [SYM_W-1:0] column;
+    column = gf_alpha_pow(e);
+    for (int q = 0; q < SYM_W; q++) begin
+      for (int b = 0; b < SYM_W; b++) begin
+        rows[b][q] = column[b];
+      end
+      column = {column[SYM_W-2:0], 1'b0} ^ (column[SYM_W-1] ? GF_POLY_LOW : '0);
+    end
+    return rows;
+  endfunction
+
+  function automatic logic [SYM_W-1:0] gf_apply(input gf_matrix_t rows,
+                                                input logic [SYM_W-1:0] x);
+    logic [SYM_W-1:0] y;
+    for (int b = 0; b < SYM_W; b++) begin
+      y[b] = ^(rows[b] & x);
+    end
+    return y;
   endfunction
 
   // ==========================================================================
