@@ -36,8 +36,6 @@ module mtsu_fec_keyeq
   logic signed [   K_W-1:0] k_q;
 
   cells_t                   delta_init;
-  cells_t                   delta_next;
-  cells_t                   theta_next;
   logic                     swap;
 
   always_comb begin
@@ -47,18 +45,6 @@ module mtsu_fec_keyeq
   end
 
   assign swap = delta_q[0] != '0 && !k_q[K_W-1];
-
-  always_comb begin
-    for (int i = 0; i < CELLS; i++) begin
-      delta_next[i] = gf_mul(delta_q[0], theta_q[i]);
-      if (i < CELLS - 1) begin
-        delta_next[i] ^= gf_mul(gamma_q, delta_q[i+1]);
-        theta_next[i] = swap ? delta_q[i+1] : theta_q[i];
-      end else begin
-        theta_next[i] = swap ? '0 : theta_q[i];
-      end
-    end
-  end
 
   // The iterations run in the cycles c + 1 to c + 14 of a load in cycle c,
   // and done_q is set in cycle c + 15.
@@ -81,7 +67,8 @@ module mtsu_fec_keyeq
     end
   end
 
-  // -k - 1 is the complement of k
+  // The cell updates are formed in the register enable, so an idle array
+  // costs simulation nothing. -k - 1 is the complement of k.
   always_ff @(posedge clk) begin
     if (syn_valid) begin
       delta_q <= delta_init;
@@ -89,8 +76,15 @@ module mtsu_fec_keyeq
       gamma_q <= SYM_W'(1);
       k_q     <= '0;
     end else if (run_q) begin
-      delta_q <= delta_next;
-      theta_q <= theta_next;
+      for (int i = 0; i < CELLS; i++) begin
+        if (i < CELLS - 1) begin
+          delta_q[i] <= gf_mul(delta_q[0], theta_q[i]) ^ gf_mul(gamma_q, delta_q[i+1]);
+          theta_q[i] <= swap ? delta_q[i+1] : theta_q[i];
+        end else begin
+          delta_q[i] <= gf_mul(delta_q[0], theta_q[i]);
+          theta_q[i] <= swap ? '0 : theta_q[i];
+        end
+      end
       gamma_q <= swap ? delta_q[0] : gamma_q;
       k_q     <= swap ? ~k_q : k_q + 1'b1;
     end
@@ -103,7 +97,6 @@ module mtsu_fec_keyeq
   logic [RS_T-1:0][SYM_W-1:0] synd_q;
   logic                       zero_q;
   logic [  RS_T:0][SYM_W-1:0] lambda;
-  logic [RS_T-1:0][SYM_W-1:0] omega;
 
   always_ff @(posedge clk) begin
     if (syn_valid) begin
@@ -113,15 +106,6 @@ module mtsu_fec_keyeq
   end
 
   assign lambda = delta_q[2*RS_T:RS_T];
-
-  always_comb begin
-    for (int i = 0; i < RS_T; i++) begin
-      omega[i] = '0;
-      for (int j = 0; j <= i; j++) begin
-        omega[i] ^= gf_mul(synd_q[i-j], lambda[j]);
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,8 +117,15 @@ module mtsu_fec_keyeq
 
   always_ff @(posedge clk) begin
     if (done_q) begin
+      for (int i = 0; i < RS_T; i++) begin
+        logic [SYM_W-1:0] omega;
+        omega = '0;
+        for (int j = 0; j <= i; j++) begin
+          omega ^= gf_mul(synd_q[i-j], lambda[j]);
+        end
+        key.omega[i] <= omega;
+      end
       key.lambda <= lambda;
-      key.omega  <= omega;
       key.zero   <= zero_q;
       key.fail   <= k_q[K_W-1];
     end

@@ -70,20 +70,33 @@ module mtsu_fec_regroup
 
   // Lane x's bits in lane order start with the top bits of its last row,
   // so shifting out all but the carried ones leaves symbol j at bits
-  // 10j + 9 to 10j.
-  logic [    FEC_LANES-1:0][  CARRY_W-1:0]            carry_q;
-  logic [ROW_LANE_SYMS-1:0][FEC_LANES-1:0][SYM_W-1:0] syms;
+  // 10j + 9 to 10j. The symbols are formed in the output register's enable,
+  // so idle cycles cost simulation nothing.
+  typedef logic [ROW_LANE_SYMS-1:0][FEC_LANES-1:0][SYM_W-1:0] syms_t;
 
-  always_comb begin
-    logic [BLOCK_W+CARRY_W-1:0] bits;
+  logic [FEC_LANES-1:0][CARRY_W-1:0] carry_q;
+  logic [FEC_LANES-1:0][BLOCK_W-1:0] row_blk;
+
+  function automatic syms_t row_symbols(input logic [FEC_LANES-1:0][BLOCK_W-1:0] blk,
+                                        input logic [FEC_LANES-1:0][CARRY_W-1:0] carry,
+                                        input logic [CARRY_SEL_W-1:0] carried, input logic wide);
+    syms_t                       syms;
+    logic  [BLOCK_W+CARRY_W-1:0] bits;
     for (int x = 0; x < FEC_LANES; x++) begin
-      bits = {in_row.chunk[x].blk, carry_q[x]} >> (CARRY_W - int'(pattern.carry));
+      bits = {blk[x], carry[x]} >> (CARRY_W - int'(carried));
       for (int j = 0; j < ROW_LANE_SYMS; j++) begin
         syms[j][x] = bits[j*SYM_W+:SYM_W];
       end
     end
-    if (!pattern.wide) begin
+    if (!wide) begin
       syms[ROW_LANE_SYMS-1] = '0;
+    end
+    return syms;
+  endfunction
+
+  always_comb begin
+    for (int x = 0; x < FEC_LANES; x++) begin
+      row_blk[x] = in_row.chunk[x].blk;
     end
   end
 
@@ -94,7 +107,7 @@ module mtsu_fec_regroup
       carry_q <= '0;
     end else if (in_valid) begin
       for (int x = 0; x < FEC_LANES; x++) begin
-        carry_q[x] <= in_row.chunk[x].blk[BLOCK_W-1-:CARRY_W];
+        carry_q[x] <= row_blk[x][BLOCK_W-1-:CARRY_W];
       end
     end
   end
@@ -117,7 +130,7 @@ module mtsu_fec_regroup
       out_last  <= in_row.row == ROW_W'(CW_ROWS - 1);
       out_wide  <= pattern.wide;
       out_base  <= pattern.base;
-      out_sym   <= syms;
+      out_sym   <= row_symbols(row_blk, carry_q, pattern.carry, pattern.wide);
     end
   end
 

@@ -28,7 +28,6 @@ module mtsu_fec_syndrome
   localparam int HALVES = 2;
   localparam int HALF_SYMS = ROW_SYMS / HALVES;
   localparam int HALF_BITS = HALF_SYMS * SYM_W;
-  localparam int FIELD_ORDER = 2 ** SYM_W - 1;
 
   typedef logic [SYM_W-1:0][HALF_BITS-1:0] rows_t;
 
@@ -43,7 +42,7 @@ module mtsu_fec_syndrome
     logic  [SYM_W-1:0] column;
     rows   = '0;
     weight = gf_alpha_pow(e);
-    down   = gf_alpha_pow(FIELD_ORDER - step % FIELD_ORDER);
+    down   = gf_alpha_pow(GF_ORDER - step % GF_ORDER);
     for (int k = 0; k < syms; k++) begin
       column = weight;
       for (int q = 0; q < SYM_W; q++) begin
@@ -65,25 +64,46 @@ module mtsu_fec_syndrome
     return y;
   endfunction
 
+  // Place k of a wide row weighs alpha^(j(27 - k)), so half h starts at
+  // alpha^(j(27 - 14h)) and steps down by alpha^j.
+  typedef rows_t [HALVES-1:0][RS_PARITY-1:0] half_rows_t;
+  typedef gf_matrix_t [RS_PARITY-1:0] step_rows_t;
+
+  function automatic half_rows_t half_rows();
+    half_rows_t rows;
+    for (int h = 0; h < HALVES; h++) begin
+      for (int j = 0; j < RS_PARITY; j++) begin
+        rows[h][j] = mul_rows(j * (ROW_SYMS - 1 - h * HALF_SYMS), j, HALF_SYMS);
+      end
+    end
+    return rows;
+  endfunction
+
+  // multiplies by alpha^(scale j) for every syndrome j
+  function automatic step_rows_t step_rows(input int scale);
+    step_rows_t rows;
+    for (int j = 0; j < RS_PARITY; j++) begin
+      rows[j] = gf_const_matrix(unsigned'((scale * j) % GF_ORDER + GF_ORDER));
+    end
+    return rows;
+  endfunction
+
+  localparam half_rows_t HALF_ROWS = half_rows();
+  localparam step_rows_t NARROW_DOWN = step_rows(NARROW_SYMS - ROW_SYMS);
+  localparam step_rows_t WIDE_STEP = step_rows(ROW_SYMS);
+  localparam step_rows_t NARROW_STEP = step_rows(NARROW_SYMS);
+
   // ==========================================================================
   // Data term, halves
   // ==========================================================================
 
-  // Place k of a wide row weighs alpha^(j(27 - k)), so half h starts at
-  // alpha^(j(27 - 14h)) and steps down by alpha^j.
+  // The terms are formed in the register enables, so idle cycles cost
+  // simulation nothing.
   logic                                        h_valid_q;
   logic                                        h_first_q;
   logic                                        h_last_q;
   logic                                        h_wide_q;
   logic [HALVES-1:0][RS_PARITY-1:0][SYM_W-1:0] h_term_q;
-  logic [HALVES-1:0][RS_PARITY-1:0][SYM_W-1:0] h_term;
-
-  for (genvar h = 0; h < HALVES; h++) begin : g_half
-    for (genvar j = 0; j < RS_PARITY; j++) begin : g_synd
-      localparam rows_t ROWS = mul_rows(j * (ROW_SYMS - 1 - h * HALF_SYMS), j, HALF_SYMS);
-      assign h_term[h][j] = apply(ROWS, in_sym[h*HALF_SYMS+:HALF_SYMS]);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,7 +118,11 @@ module mtsu_fec_syndrome
       h_first_q <= in_first;
       h_last_q  <= in_last;
       h_wide_q  <= in_wide;
-      h_term_q  <= h_term;
+      for (int h = 0; h < HALVES; h++) begin
+        for (int j = 0; j < RS_PARITY; j++) begin
+          h_term_q[h][j] <= apply(HALF_ROWS[h][j], in_sym[h*HALF_SYMS+:HALF_SYMS]);
+        end
+      end
     end
   end
 
@@ -111,14 +135,6 @@ module mtsu_fec_syndrome
   logic                            d_last_q;
   logic                            d_wide_q;
   logic [RS_PARITY-1:0][SYM_W-1:0] d_term_q;
-  logic [RS_PARITY-1:0][SYM_W-1:0] d_term;
-
-  for (genvar j = 0; j < RS_PARITY; j++) begin : g_sum
-    localparam rows_t NARROW = mul_rows(FIELD_ORDER - j * (ROW_SYMS - NARROW_SYMS), 0, 1);
-    logic [SYM_W-1:0] sum;
-    assign sum = h_term_q[0][j] ^ h_term_q[1][j];
-    assign d_term[j] = h_wide_q ? sum : apply(NARROW, HALF_BITS'(sum));
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,7 +149,11 @@ module mtsu_fec_syndrome
       d_first_q <= h_first_q;
       d_last_q  <= h_last_q;
       d_wide_q  <= h_wide_q;
-      d_term_q  <= d_term;
+      for (int j = 0; j < RS_PARITY; j++) begin
+        logic [SYM_W-1:0] sum;
+        sum = h_term_q[0][j] ^ h_term_q[1][j];
+        d_term_q[j] <= h_wide_q ? sum : gf_apply(NARROW_DOWN[j], sum);
+      end
     end
   end
 
@@ -146,21 +166,8 @@ module mtsu_fec_syndrome
   // the cycle after.
   logic                            open_q;
   logic [RS_PARITY-1:0][SYM_W-1:0] synd_q;
-  logic [RS_PARITY-1:0][SYM_W-1:0] synd_next;
   logic                            zero_q;
   logic                            take;
-
-  for (genvar j = 0; j < RS_PARITY; j++) begin : g_step
-    localparam rows_t WIDE = mul_rows(j * ROW_SYMS, 0, 1);
-    localparam rows_t NARROW = mul_rows(j * NARROW_SYMS, 0, 1);
-    logic [SYM_W-1:0] held;
-    assign held = d_wide_q ? apply(
-        WIDE, HALF_BITS'(synd_q[j])
-    ) : apply(
-        NARROW, HALF_BITS'(synd_q[j])
-    );
-    assign synd_next[j] = (d_first_q ? '0 : held) ^ d_term_q[j];
-  end
 
   assign take = d_valid_q && !clear && (d_first_q || open_q);
 
@@ -180,10 +187,16 @@ module mtsu_fec_syndrome
 
   always_ff @(posedge clk) begin
     if (take) begin
+      logic [RS_PARITY-1:0][SYM_W-1:0] synd_next;
+      for (int j = 0; j < RS_PARITY; j++) begin
+        logic [SYM_W-1:0] held;
+        held = d_wide_q ? gf_apply(WIDE_STEP[j], synd_q[j]) : gf_apply(NARROW_STEP[j], synd_q[j]);
+        synd_next[j] = (d_first_q ? '0 : held) ^ d_term_q[j];
+      end
       synd_q <= synd_next;
-    end
-    if (take && d_last_q) begin
-      zero_q <= synd_next == '0;
+      if (d_last_q) begin
+        zero_q <= synd_next == '0;
+      end
     end
   end
 
