@@ -24,13 +24,52 @@ module mtsu_fec_search
   localparam int STEP_W = $clog2(STEPS);
   localparam int POS_W = 10;
   localparam int DEG_W = $clog2(RS_T + 2);
-  localparam int GF_ORDER = 2 ** SYM_W - 1;
   localparam int INV_LATENCY = 4;
   localparam int FEED_W = $clog2(RS_T + 1);
 
   // Position i is evaluated at alpha^(FIRST_EXP + i), the inverse of its
   // locator alpha^(527 - i).
   localparam int FIRST_EXP = GF_ORDER - (RS_N - 1);
+
+  // multiplies by alpha^(scale k) for every term k, and by alpha^(g k) at
+  // every place g of a step
+  typedef gf_matrix_t [RS_T:0] term_rows_t;
+  typedef term_rows_t [STEP_POS-1:0] place_rows_t;
+
+  function automatic term_rows_t term_rows(input int scale);
+    term_rows_t rows;
+    for (int k = 0; k <= RS_T; k++) begin
+      rows[k] = gf_const_matrix(unsigned'((scale * k) % GF_ORDER));
+    end
+    return rows;
+  endfunction
+
+  function automatic place_rows_t place_rows();
+    place_rows_t rows;
+    for (int g = 0; g < STEP_POS; g++) begin
+      rows[g] = term_rows(g);
+    end
+    return rows;
+  endfunction
+
+  localparam term_rows_t LOAD_ROWS = term_rows(FIRST_EXP);
+  localparam term_rows_t STEP_ROWS = term_rows(STEP_POS);
+  localparam place_rows_t PLACE_ROWS = place_rows();
+
+  // highest nonzero term of the locator, and whether there is one
+  function automatic logic [DEG_W:0] locator_degree(input logic [RS_T:0][SYM_W-1:0] lambda);
+    logic [DEG_W-1:0] degree;
+    logic             zero;
+    degree = '0;
+    zero   = 1'b1;
+    for (int k = 0; k <= RS_T; k++) begin
+      if (lambda[k] != '0) begin
+        degree = DEG_W'(k);
+        zero   = 1'b0;
+      end
+    end
+    return {zero, degree};
+  endfunction
 
   // ==========================================================================
   // Key intake
@@ -44,21 +83,6 @@ module mtsu_fec_search
   logic [ DEG_W-1:0]            deg_q;
   logic                         drop_q;
   logic                         zero_q;
-
-  logic [ DEG_W-1:0]            key_deg;
-  logic                         key_lam_zero;
-
-  // degree of the locator, and whether it is zero
-  always_comb begin
-    key_deg      = '0;
-    key_lam_zero = 1'b1;
-    for (int k = 0; k <= RS_T; k++) begin
-      if (key.lambda[k] != '0) begin
-        key_deg      = DEG_W'(k);
-        key_lam_zero = 1'b0;
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,56 +107,24 @@ module mtsu_fec_search
   // Chien registers, each term stepped by a constant power
   always_ff @(posedge clk) begin
     if (key_valid) begin
+      logic [DEG_W:0] degree;
+      degree = locator_degree(key.lambda);
       for (int k = 0; k <= RS_T; k++) begin
-        lam_q[k] <= gf_mul(key.lambda[k], gf_alpha_pow(unsigned'((FIRST_EXP * k) % GF_ORDER)));
+        lam_q[k] <= gf_apply(LOAD_ROWS[k], key.lambda[k]);
       end
       for (int k = 0; k < RS_T; k++) begin
-        omg_q[k] <= gf_mul(key.omega[k], gf_alpha_pow(unsigned'((FIRST_EXP * k) % GF_ORDER)));
+        omg_q[k] <= gf_apply(LOAD_ROWS[k], key.omega[k]);
       end
-      deg_q  <= key_deg;
+      deg_q  <= degree[DEG_W-1:0];
       zero_q <= key.zero;
-      drop_q <= key.fail || key_lam_zero || bypass_corr;
+      drop_q <= key.fail || degree[DEG_W] || bypass_corr;
     end else if (run_q) begin
       for (int k = 0; k <= RS_T; k++) begin
-        lam_q[k] <= gf_mul(lam_q[k], gf_alpha_pow(unsigned'((STEP_POS * k) % GF_ORDER)));
+        lam_q[k] <= gf_apply(STEP_ROWS[k], lam_q[k]);
       end
       for (int k = 0; k < RS_T; k++) begin
-        omg_q[k] <= gf_mul(omg_q[k], gf_alpha_pow(unsigned'((STEP_POS * k) % GF_ORDER)));
+        omg_q[k] <= gf_apply(STEP_ROWS[k], omg_q[k]);
       end
-    end
-  end
-
-  // ==========================================================================
-  // Evaluation of one step
-  // ==========================================================================
-
-  logic [STEP_POS-1:0]            hit;
-  logic [STEP_POS-1:0][SYM_W-1:0] odd_value;
-  logic [STEP_POS-1:0][SYM_W-1:0] omg_value;
-
-  always_comb begin
-    for (int g = 0; g < STEP_POS; g++) begin
-      logic [SYM_W-1:0] even_sum;
-      logic [SYM_W-1:0] odd_sum;
-      logic [SYM_W-1:0] omg_sum;
-
-      even_sum = '0;
-      odd_sum  = '0;
-      omg_sum  = '0;
-      for (int k = 0; k <= RS_T; k++) begin
-        if (k % 2 == 0) begin
-          even_sum ^= gf_mul(lam_q[k], gf_alpha_pow(unsigned'((g * k) % GF_ORDER)));
-        end else begin
-          odd_sum ^= gf_mul(lam_q[k], gf_alpha_pow(unsigned'((g * k) % GF_ORDER)));
-        end
-      end
-      for (int k = 0; k < RS_T; k++) begin
-        omg_sum ^= gf_mul(omg_q[k], gf_alpha_pow(unsigned'((g * k) % GF_ORDER)));
-      end
-
-      hit[g]       = (even_sum == odd_sum) && (int'(base_q) + g < RS_N);
-      odd_value[g] = odd_sum;
-      omg_value[g] = omg_sum;
     end
   end
 
@@ -167,15 +159,36 @@ module mtsu_fec_search
     end
   end
 
+  // Place g of a step sums the terms times alpha^(g k), with the even and
+  // odd terms of the locator apart. The sums are formed in the register
+  // enable, so an idle search costs simulation nothing.
   always_ff @(posedge clk) begin
     if (run_q) begin
       eval_deg_q  <= deg_q;
       eval_drop_q <= drop_q;
       eval_zero_q <= zero_q;
       eval_base_q <= base_q;
-      eval_hit_q  <= hit;
-      eval_odd_q  <= odd_value;
-      eval_omg_q  <= omg_value;
+      for (int g = 0; g < STEP_POS; g++) begin
+        logic [SYM_W-1:0] even_sum;
+        logic [SYM_W-1:0] odd_sum;
+        logic [SYM_W-1:0] omg_sum;
+        even_sum = '0;
+        odd_sum  = '0;
+        omg_sum  = '0;
+        for (int k = 0; k <= RS_T; k++) begin
+          if (k % 2 == 0) begin
+            even_sum ^= gf_apply(PLACE_ROWS[g][k], lam_q[k]);
+          end else begin
+            odd_sum ^= gf_apply(PLACE_ROWS[g][k], lam_q[k]);
+          end
+        end
+        for (int k = 0; k < RS_T; k++) begin
+          omg_sum ^= gf_apply(PLACE_ROWS[g][k], omg_q[k]);
+        end
+        eval_hit_q[g] <= (even_sum == odd_sum) && (int'(base_q) + g < RS_N);
+        eval_odd_q[g] <= odd_sum;
+        eval_omg_q[g] <= omg_sum;
+      end
     end
   end
 
@@ -202,70 +215,17 @@ module mtsu_fec_search
     return sum;
   endfunction
 
-  logic                                        group_valid_q;
-  logic                                        group_first_q;
-  logic                                        group_last_q;
-  logic [ DEG_W-1:0]                           group_deg_q;
-  logic                                        group_drop_q;
-  logic                                        group_zero_q;
-  logic [  GROUPS:0][  COUNT_W-1:0]            group_ahead_q;
-  logic [GROUPS-1:0][     RS_T-1:0]            group_used_q;
-  logic [GROUPS-1:0][     RS_T-1:0][POS_W-1:0] group_pos_q;
-  logic [GROUPS-1:0][     RS_T-1:0][SYM_W-1:0] group_odd_q;
-  logic [GROUPS-1:0][     RS_T-1:0][SYM_W-1:0] group_omg_q;
-
-  logic [  GROUPS:0][  COUNT_W-1:0]            group_ahead_d;
-  logic [GROUPS-1:0][  COUNT_W-1:0]            group_count;
-  logic [GROUPS-1:0][GROUP_POS-1:0][ RS_T-1:0] group_sel;
-  logic [GROUPS-1:0][     RS_T-1:0][POS_W-1:0] group_pos_d;
-  logic [GROUPS-1:0][     RS_T-1:0][SYM_W-1:0] group_odd_d;
-  logic [GROUPS-1:0][     RS_T-1:0][SYM_W-1:0] group_omg_d;
-
-  // local slot of each hit
-  always_comb begin
-    for (int b = 0; b < GROUPS; b++) begin
-      logic [COUNT_W-1:0] seen;
-
-      seen = '0;
-      for (int i = 0; i < GROUP_POS; i++) begin
-        for (int m = 0; m < RS_T; m++) begin
-          group_sel[b][i][m] = eval_hit_q[b*GROUP_POS+i] &&
-              (m == 0 ? !seen[0] : (seen[m-1] && !seen[m]));
-        end
-        if (eval_hit_q[b*GROUP_POS+i]) begin
-          seen = {seen[COUNT_W-2:0], 1'b1};
-        end
-      end
-      group_count[b] = seen;
-    end
-  end
-
-  // roots in the groups ahead of each
-  always_comb begin
-    logic [COUNT_W-1:0] ahead;
-
-    ahead = '0;
-    for (int b = 0; b < GROUPS; b++) begin
-      group_ahead_d[b] = ahead;
-      ahead = count_add(ahead, group_count[b]);
-    end
-    group_ahead_d[GROUPS] = ahead;
-  end
-
-  always_comb begin
-    for (int b = 0; b < GROUPS; b++) begin
-      for (int m = 0; m < RS_T; m++) begin
-        group_pos_d[b][m] = '0;
-        group_odd_d[b][m] = '0;
-        group_omg_d[b][m] = '0;
-        for (int i = 0; i < GROUP_POS; i++) begin
-          group_pos_d[b][m] |= {POS_W{group_sel[b][i][m]}} & (eval_base_q + POS_W'(b * GROUP_POS + i));
-          group_odd_d[b][m] |= {SYM_W{group_sel[b][i][m]}} & eval_odd_q[b*GROUP_POS+i];
-          group_omg_d[b][m] |= {SYM_W{group_sel[b][i][m]}} & eval_omg_q[b*GROUP_POS+i];
-        end
-      end
-    end
-  end
+  logic                                      group_valid_q;
+  logic                                      group_first_q;
+  logic                                      group_last_q;
+  logic [ DEG_W-1:0]                         group_deg_q;
+  logic                                      group_drop_q;
+  logic                                      group_zero_q;
+  logic [  GROUPS:0][COUNT_W-1:0]            group_ahead_q;
+  logic [GROUPS-1:0][   RS_T-1:0]            group_used_q;
+  logic [GROUPS-1:0][   RS_T-1:0][POS_W-1:0] group_pos_q;
+  logic [GROUPS-1:0][   RS_T-1:0][SYM_W-1:0] group_odd_q;
+  logic [GROUPS-1:0][   RS_T-1:0][SYM_W-1:0] group_omg_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,18 +243,45 @@ module mtsu_fec_search
     end
   end
 
+  // Hit i of group b goes to local slot m when m hits lie ahead of it in
+  // the group. The lists are formed in the register enable, so an idle
+  // search costs simulation nothing.
   always_ff @(posedge clk) begin
     if (eval_valid_q) begin
-      group_deg_q   <= eval_deg_q;
-      group_drop_q  <= eval_drop_q;
-      group_zero_q  <= eval_zero_q;
-      group_ahead_q <= group_ahead_d;
-      group_pos_q   <= group_pos_d;
-      group_odd_q   <= group_odd_d;
-      group_omg_q   <= group_omg_d;
+      logic [COUNT_W-1:0] ahead;
+      group_deg_q  <= eval_deg_q;
+      group_drop_q <= eval_drop_q;
+      group_zero_q <= eval_zero_q;
+      ahead = '0;
       for (int b = 0; b < GROUPS; b++) begin
-        group_used_q[b] <= group_count[b][RS_T-1:0];
+        logic [COUNT_W-1:0]            seen;
+        logic [   RS_T-1:0][POS_W-1:0] pos;
+        logic [   RS_T-1:0][SYM_W-1:0] odd;
+        logic [   RS_T-1:0][SYM_W-1:0] omg;
+        seen = '0;
+        pos  = '0;
+        odd  = '0;
+        omg  = '0;
+        for (int i = 0; i < GROUP_POS; i++) begin
+          for (int m = 0; m < RS_T; m++) begin
+            logic sel;
+            sel = eval_hit_q[b*GROUP_POS+i] && (m == 0 ? !seen[0] : (seen[m-1] && !seen[m]));
+            pos[m] |= {POS_W{sel}} & (eval_base_q + POS_W'(b * GROUP_POS + i));
+            odd[m] |= {SYM_W{sel}} & eval_odd_q[b*GROUP_POS+i];
+            omg[m] |= {SYM_W{sel}} & eval_omg_q[b*GROUP_POS+i];
+          end
+          if (eval_hit_q[b*GROUP_POS+i]) begin
+            seen = {seen[COUNT_W-2:0], 1'b1};
+          end
+        end
+        group_ahead_q[b] <= ahead;
+        group_used_q[b]  <= seen[RS_T-1:0];
+        group_pos_q[b]   <= pos;
+        group_odd_q[b]   <= odd;
+        group_omg_q[b]   <= omg;
+        ahead = count_add(ahead, seen);
       end
+      group_ahead_q[GROUPS] <= ahead;
     end
   end
 
@@ -310,9 +297,6 @@ module mtsu_fec_search
   logic [ GROUPS-1:0][  RS_T-1:0]           group_start;
   logic [   RS_T-1:0][GROUPS-1:0][RS_T-1:0] slot_sel;
   logic [   RS_T-1:0]                       slot_load;
-  logic [   RS_T-1:0][ POS_W-1:0]           slot_pos_d;
-  logic [   RS_T-1:0][ SYM_W-1:0]           slot_odd_d;
-  logic [   RS_T-1:0][ SYM_W-1:0]           slot_omg_d;
 
   // first slot of each group, one-hot
   always_comb begin
@@ -332,16 +316,10 @@ module mtsu_fec_search
   // entry j of a group lands in slot start + j
   always_comb begin
     for (int m = 0; m < RS_T; m++) begin
-      slot_sel[m]   = '0;
-      slot_pos_d[m] = '0;
-      slot_odd_d[m] = '0;
-      slot_omg_d[m] = '0;
+      slot_sel[m] = '0;
       for (int b = 0; b < GROUPS; b++) begin
         for (int j = 0; j <= m; j++) begin
           slot_sel[m][b][j] = group_start[b][m-j] && group_used_q[b][j];
-          slot_pos_d[m] |= {POS_W{slot_sel[m][b][j]}} & group_pos_q[b][j];
-          slot_odd_d[m] |= {SYM_W{slot_sel[m][b][j]}} & group_odd_q[b][j];
-          slot_omg_d[m] |= {SYM_W{slot_sel[m][b][j]}} & group_omg_q[b][j];
         end
       end
       slot_load[m] = (slot_sel[m] != '0);
@@ -361,9 +339,22 @@ module mtsu_fec_search
   always_ff @(posedge clk) begin
     for (int m = 0; m < RS_T; m++) begin
       if (group_valid_q && slot_load[m]) begin
-        slot_pos_q[m] <= slot_pos_d[m];
-        slot_odd_q[m] <= slot_odd_d[m];
-        slot_omg_q[m] <= slot_omg_d[m];
+        logic [POS_W-1:0] pos;
+        logic [SYM_W-1:0] odd;
+        logic [SYM_W-1:0] omg;
+        pos = '0;
+        odd = '0;
+        omg = '0;
+        for (int b = 0; b < GROUPS; b++) begin
+          for (int j = 0; j <= m; j++) begin
+            pos |= {POS_W{slot_sel[m][b][j]}} & group_pos_q[b][j];
+            odd |= {SYM_W{slot_sel[m][b][j]}} & group_odd_q[b][j];
+            omg |= {SYM_W{slot_sel[m][b][j]}} & group_omg_q[b][j];
+          end
+        end
+        slot_pos_q[m] <= pos;
+        slot_odd_q[m] <= odd;
+        slot_omg_q[m] <= omg;
       end
     end
   end
