@@ -400,9 +400,7 @@ module mtsu_fec_buffer
       logic [POS_W-1:0] offset;
       offset = rec_fix_q[s1_rec_q][f].pos - ROW_BASE[s1_row_q];
       fix_value_q[f] <= rec_fix_q[s1_rec_q][f].value;
-      for (int k = 0; k < ROW_SYMS; k++) begin
-        fix_hit_q[f][k] <= rec_fix_valid_q[s1_rec_q][f] && offset == POS_W'(k);
-      end
+      fix_hit_q[f]   <= {ROW_SYMS{rec_fix_valid_q[s1_rec_q][f]}} & (ROW_SYMS'(1) << offset);
     end
   end
 

@@ -34,10 +34,12 @@ module mtsu_fec_cut
   // without a row, sent only while block 19 waits. Each of these blocks
   // lies within the three rows of its window, at a fixed place for each
   // step, so the cut is a 20-way choice of fixed bit maps.
+  localparam int WIN_ROWS = 3;
   localparam int SLOT_BITS = ROW_SYMS * SYM_W;
-  localparam int WIN_BITS = 3 * SLOT_BITS;
+  localparam int WIN_BITS = WIN_ROWS * SLOT_BITS;
   localparam int CASES = CW_ROWS;
   localparam int WIN_IDX_W = $clog2(WIN_BITS);
+  localparam int XC_BIT_W = $clog2(XC_W);
 
   // first codeword bit of row q, from the complete symbols of each lane
   function automatic int row_start(input int q);
@@ -49,30 +51,44 @@ module mtsu_fec_cut
     return (e == 1) ? 0 : e - 1;
   endfunction
 
-  // Window bit holding bit b of the block of step case e. Rows e - 2 to e
-  // sit in window slots 0 to 2. The map is built once, for all cases.
-  typedef logic [CASES-1:0][XC_W-1:0][WIN_IDX_W-1:0] window_map_t;
+  // Rows e - 2 to e of step case e sit in window rows 0 to 2, and the
+  // block of the case takes one stretch of codeword bits from each, empty
+  // where the row holds none of it. Stretch s of case e moves window bits
+  // from + i to block bits to + i, under a mask of its length.
+  typedef struct packed {
+    logic [CASES-1:0][WIN_ROWS-1:0][WIN_IDX_W-1:0] from;
+    logic [CASES-1:0][WIN_ROWS-1:0][XC_BIT_W-1:0]        to;
+    logic [CASES-1:0][WIN_ROWS-1:0][XC_W-1:0]            mask;
+  } stretches_t;
 
-  function automatic window_map_t window_map();
-    window_map_t map;
-    int          q;
+  function automatic stretches_t stretches();
+    stretches_t table_value;
+    int         q;
+    int         block_first;
+    int         first;
+    int         stop;
     for (int e = 1; e <= CASES; e++) begin
-      q = 0;
-      for (int b = 0; b < XC_W; b++) begin
-        int p;
-        p = XC_W * case_block(e) + b;
-        while (q < CW_ROWS - 1 && row_start(
-            q + 1
-        ) <= p) begin
-          q++;
+      block_first = XC_W * case_block(e);
+      for (int s = 0; s < WIN_ROWS; s++) begin
+        q = e - (WIN_ROWS - 1) + s;
+        table_value.from[e-1][s] = '0;
+        table_value.to[e-1][s] = '0;
+        table_value.mask[e-1][s] = '0;
+        if (q >= 0 && q < CW_ROWS) begin
+          first = (row_start(q) > block_first) ? row_start(q) - block_first : 0;
+          stop = (row_start(q + 1) < block_first + XC_W) ? row_start(q + 1) - block_first : XC_W;
+          table_value.from[e-1][s] = WIN_IDX_W'(s * SLOT_BITS + block_first + first - row_start(q));
+          table_value.to[e-1][s] = XC_BIT_W'(first);
+          for (int b = 0; b < XC_W; b++) begin
+            table_value.mask[e-1][s][b] = b >= first && b < stop;
+          end
         end
-        map[e-1][b] = WIN_IDX_W'((2 - (e - q)) * SLOT_BITS + p - row_start(q));
       end
     end
-    return map;
+    return table_value;
   endfunction
 
-  localparam window_map_t WINDOW_MAP = window_map();
+  localparam stretches_t STRETCHES = stretches();
 
   // ==========================================================================
   // Window
@@ -144,21 +160,12 @@ module mtsu_fec_cut
   // Block choice
   // ==========================================================================
 
-  logic  [   CASES-1:0]           case_sel;
-  logic  [   CASES-1:0][XC_W-1:0] case_xc;
-  logic                           close_prev;
-  logic                           emit;
-  logic  [XC_IDX_W-1:0]           block;
-  info_t                          emit_info;
-  logic  [    XC_W-1:0]           xc;
-
-  always_comb begin
-    for (int e = 0; e < CASES; e++) begin
-      for (int b = 0; b < XC_W; b++) begin
-        case_xc[e][b] = win_q[WINDOW_MAP[e][b]];
-      end
-    end
-  end
+  logic  [   CASES-1:0] case_sel;
+  logic                 close_prev;
+  logic                 emit;
+  logic  [XC_IDX_W-1:0] block;
+  info_t                emit_info;
+  logic  [    XC_W-1:0] xc;
 
   assign close_prev = step_flush_q || step_row_q == '0;
 
@@ -172,10 +179,16 @@ module mtsu_fec_cut
     end
   end
 
+  // A case is shifted out only when chosen, which keeps simulation cheap.
+  // At most one is chosen, so synthesis sees the AND-OR of the cases.
   always_comb begin
     xc = '0;
     for (int e = 0; e < CASES; e++) begin
-      xc |= {XC_W{case_sel[e]}} & case_xc[e];
+      if (case_sel[e]) begin
+        for (int s = 0; s < WIN_ROWS; s++) begin
+          xc |= (XC_W'(win_q >> STRETCHES.from[e][s]) << STRETCHES.to[e][s]) & STRETCHES.mask[e][s];
+        end
+      end
     end
   end
 
@@ -216,6 +229,25 @@ module mtsu_fec_cut
     in_valid && !in_flush |-> int'(in_row) < CW_ROWS);
   a_flush_after_tail :
   assert property (@(posedge clk) disable iff (!rst_n || clear) in_valid && in_flush |-> open_q);
+  a_case_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(case_sel));
+
+  // the stretches of every case fill the block once
+  initial begin
+    for (int e = 0; e < CASES; e++) begin
+      logic [XC_W-1:0] covered;
+      covered = '0;
+      for (int s = 0; s < WIN_ROWS; s++) begin
+        if ((covered & STRETCHES.mask[e][s]) != '0) begin
+          $error("case %0d: stretch %0d overlaps", e + 1, s);
+        end
+        covered |= STRETCHES.mask[e][s];
+      end
+      if (covered != '1) begin
+        $error("case %0d: the stretches leave block bits open", e + 1);
+      end
+    end
+  end
 `endif
 
 endmodule
