@@ -4,9 +4,7 @@
 
 module mtsu_fec_dec
   import mtsu_pkg::*;
-#(
-    parameter cfg_t CFG = CFG_DEFAULT
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -157,10 +155,12 @@ module mtsu_fec_dec
       for (int x = 0; x < FEC_LANES; x++) begin
         logic [CERR_W-1:0] lane_count;
         lane_count = '0;
-        for (int f = 0; f < RS_T; f++) begin
-          lane_count += CERR_W'(res_fix_valid[f] && int'(res_fix[f].pos[LANE_W-1:0]) == x);
+        if (res_valid) begin
+          for (int f = 0; f < RS_T; f++) begin
+            lane_count += CERR_W'(res_fix_valid[f] && int'(res_fix[f].pos[LANE_W-1:0]) == x);
+          end
         end
-        evt_q.sym[x] <= res_valid ? lane_count : '0;
+        evt_q.sym[x] <= lane_count;
       end
 
       if (res_valid) begin
@@ -186,12 +186,6 @@ module mtsu_fec_dec
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  if (CFG.fec == 0) begin : g_no_fec
-    initial begin
-      $warning("mtsu_fec_dec is built into a configuration without RS-FEC");
-    end
-  end
-
   // codewords taken whole and still owed a result
   int owed_q;
 

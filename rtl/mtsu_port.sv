@@ -228,9 +228,7 @@ module mtsu_port
   assign evt.fec_align_loss = fec_mode_q && aligned_q && !aligned;
 
   if (CFG.fec != 0) begin : g_fec
-    mtsu_fec_dec #(
-      .CFG (CFG)
-    ) u_fec_dec (
+    mtsu_fec_dec u_fec_dec (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (dec_clear),
