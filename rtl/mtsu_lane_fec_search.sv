@@ -31,6 +31,22 @@ module mtsu_lane_fec_search
   localparam int SPAN_W = COMP_LSB + MARKER_W;
   localparam int HI_W = SPAN_W - 1;
   localparam int ENTRY_W = $clog2(FEC_LANES);
+  localparam int SPAN_STEPS = $clog2(SER_W);
+
+  // bit k of every position
+  typedef logic [BITOFS_W-1:0][SER_W-1:0] position_masks_t;
+
+  function automatic position_masks_t position_masks();
+    position_masks_t masks;
+    for (int k = 0; k < BITOFS_W; k++) begin
+      for (int p = 0; p < SER_W; p++) begin
+        masks[k][p] = p[k];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam position_masks_t POSITION_MASKS = position_masks();
 
   // ==========================================================================
   // Previous word
@@ -58,34 +74,47 @@ module mtsu_lane_fec_search
   // Stage 1: prefix compare
   // ==========================================================================
 
-  // Position p of the previous word is compared against M0 and M1 of every
-  // entry, and the lowest matching entry is kept for the confirm stage.
-  logic [2*SER_W-1:0]              window;
-  logic [  SER_W-1:0]              prefix_hit;
-  logic [  SER_W-1:0][ENTRY_W-1:0] prefix_entry;
+  // Bit p of window[i +: SER_W] is bit p + i of the window, so each marker
+  // bit is compared at all 64 positions in one vector operation. The lowest
+  // matching entry is kept for the confirm stage, as two bit planes.
+  logic [  2*SER_W-1:0]            window;
+  logic [FEC_LANES-1:0][SER_W-1:0] entry_hit;
+  logic [FEC_LANES-1:0][SER_W-1:0] entry_first;
+  logic [    SER_W-1:0]            prefix_hit;
+  logic [  ENTRY_W-1:0][SER_W-1:0] prefix_entry;
 
   assign window = {word, prev_q};
 
   always_comb begin
-    for (int p = 0; p < SER_W; p++) begin
-      prefix_hit[p]   = 1'b0;
-      prefix_entry[p] = '0;
-      for (int e = FEC_LANES - 1; e >= 0; e--) begin
-        if (window[p+:PREFIX_W] == marker[e][PREFIX_W-1:0]) begin
-          prefix_hit[p]   = 1'b1;
-          prefix_entry[p] = ENTRY_W'(e);
+    for (int e = 0; e < FEC_LANES; e++) begin
+      entry_hit[e] = '1;
+      for (int i = 0; i < PREFIX_W; i++) begin
+        entry_hit[e] &= window[i+:SER_W] ^ {SER_W{!marker[e][i]}};
+      end
+    end
+  end
+
+  always_comb begin
+    prefix_hit   = '0;
+    prefix_entry = '0;
+    for (int e = 0; e < FEC_LANES; e++) begin
+      entry_first[e] = entry_hit[e] & ~prefix_hit;
+      prefix_hit |= entry_hit[e];
+      for (int k = 0; k < ENTRY_W; k++) begin
+        if (e[k]) begin
+          prefix_entry[k] |= entry_first[e];
         end
       end
     end
   end
 
-  logic                            s1_valid_q;
-  logic                            s1_lo_valid_q;
-  logic [  SER_W-1:0]              s1_lo_q;
-  logic [   HI_W-1:0]              s1_hi_q;
-  logic [CYCLE_W-1:0]              s1_cycle_q;
-  logic [  SER_W-1:0]              s1_hit_q;
-  logic [  SER_W-1:0][ENTRY_W-1:0] s1_entry_q;
+  logic                          s1_valid_q;
+  logic                          s1_lo_valid_q;
+  logic [  SER_W-1:0]            s1_lo_q;
+  logic [   HI_W-1:0]            s1_hi_q;
+  logic [CYCLE_W-1:0]            s1_cycle_q;
+  logic [  SER_W-1:0]            s1_hit_q;
+  logic [ENTRY_W-1:0][SER_W-1:0] s1_entry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,31 +142,54 @@ module mtsu_lane_fec_search
 
   // The prefix already matched, so M4 to M6 are checked against the
   // complement of the received M0 to M2 rather than the table.
-  logic [SER_W+HI_W-1:0] s1_window;
-  logic [     SER_W-1:0] confirm;
-  logic                  any_confirm;
-  logic [  BITOFS_W-1:0] first_pos;
+  logic [SER_W+HI_W-1:0]            s1_window;
+  logic [     SER_W-1:0]            inverse_ok;
+  logic [ FEC_LANES-1:0][SER_W-1:0] m2_hit;
+  logic [     SER_W-1:0]            m2_ok;
+  logic [     SER_W-1:0]            confirm;
 
   assign s1_window = {s1_hi_q, s1_lo_q};
 
   always_comb begin
-    for (int p = 0; p < SER_W; p++) begin
-      logic [M2_W-1:0] m2;
-      m2 = marker[s1_entry_q[p]][MARKER_W-1:PREFIX_W];
-      confirm[p] = s1_hit_q[p] &&
-          (s1_window[p+PREFIX_W+:M2_W] == m2) &&
-          (s1_window[p+COMP_LSB+:MARKER_W] == ~s1_window[p+:MARKER_W]);
+    inverse_ok = '1;
+    for (int i = 0; i < MARKER_W; i++) begin
+      inverse_ok &= s1_window[COMP_LSB+i+:SER_W] ^ s1_window[i+:SER_W];
     end
   end
 
   always_comb begin
-    any_confirm = 1'b0;
-    first_pos   = '0;
-    for (int p = SER_W - 1; p >= 0; p--) begin
-      if (confirm[p]) begin
-        any_confirm = 1'b1;
-        first_pos   = BITOFS_W'(p);
+    m2_ok = '0;
+    for (int e = 0; e < FEC_LANES; e++) begin
+      logic [SER_W-1:0] chosen;
+      m2_hit[e] = '1;
+      for (int i = 0; i < M2_W; i++) begin
+        m2_hit[e] &= s1_window[PREFIX_W+i+:SER_W] ^ {SER_W{!marker[e][PREFIX_W+i]}};
       end
+      chosen = '1;
+      for (int k = 0; k < ENTRY_W; k++) begin
+        chosen &= e[k] ? s1_entry_q[k] : ~s1_entry_q[k];
+      end
+      m2_ok |= chosen & m2_hit[e];
+    end
+  end
+
+  assign confirm = s1_hit_q & m2_ok & inverse_ok;
+
+  // lowest confirmed position, from a prefix OR and a one-hot encode
+  logic [   SER_W-1:0] seen;
+  logic [   SER_W-1:0] lowest;
+  logic                any_confirm;
+  logic [BITOFS_W-1:0] first_pos;
+
+  always_comb begin
+    seen = confirm;
+    for (int s = 0; s < SPAN_STEPS; s++) begin
+      seen |= seen << (1 << s);
+    end
+    lowest      = confirm & ~(seen << 1);
+    any_confirm = seen[SER_W-1];
+    for (int k = 0; k < BITOFS_W; k++) begin
+      first_pos[k] = |(lowest & POSITION_MASKS[k]);
     end
   end
 
