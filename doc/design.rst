@@ -611,6 +611,11 @@ entries 0 to 3 must differ in M0 and M1, as the standard values do. A
 position is searched only when both words were captured with ``lane_valid``
 high.
 
+Each marker bit is compared at all 64 positions at once, as the XOR of a
+64-bit slice of the window with the bit of the entry, and the entry is kept
+as two bit planes. The lowest confirmed position is found by a prefix OR
+over the 64 flags, which isolates the lowest one, and a one-hot encode.
+
 ``mtsu_lane_fec_gearbox`` receives each word three lane cycles after it is
 captured, together with the search result for that word. An unlocked lane locks on the
 first confirmed position p of word c: the residue is loaded with bits p to
@@ -3349,6 +3354,17 @@ hand on one result per codeword in order (section 3.12). Each takes
 state. The code and the symbol order are those of the interface
 specification, section 10.2.
 
+Field products use ``gf_mul`` of the package, which reduces the high bits of
+the carry-free product with a table of α^10 to α^18. A constant multiply is
+a bit matrix built at elaboration (``gf_const_matrix``), each output bit the
+XOR of the input bits that its row selects (``gf_apply``). The wide
+next-state logic (regrouped symbols, syndrome terms, cell updates, the
+evaluator, the search sums and the group lists) is written inside the enable
+of the register that takes it. Synthesis gives the same logic as from a
+separate combinational block, and Verilator skips it in cycles without
+work, so an idle decoder adds little to the simulation time of a port in
+PCS mode.
+
 Regrouping
 ~~~~~~~~~~
 
@@ -3554,8 +3570,10 @@ at the latest and starts no earlier than row j − 1. Each step therefore
 emits at most one block at a fixed place in the window: block 0 with row 1,
 block r − 1 with row r, and block 19 of the previous codeword with the next
 row 0. When no next codeword is ready, the read side sends a flush step
-without a row for block 19. The 20 bit maps are built at elaboration, so
-the cut is a 20-way AND-OR. Blocks 0 to 4 of a marker codeword are dropped,
+without a row for block 19. A block takes one stretch of bits from each
+row of the window that holds part of it. The shifts and masks of the
+stretches of all 20 cases are built at elaboration, so the cut is a 20-way
+AND-OR of shifted windows. Blocks 0 to 4 of a marker codeword are dropped,
 and block 5 leaves with ``am`` set. A codeword takes 20 steps, and a flush
 only fills an idle cycle.
 
@@ -3667,7 +3685,9 @@ search, that the divider is idle when a list is ready, that the root count
 is a thermometer code, group sums that grow along the step, at most one
 list entry for each slot, at most seven corrections per codeword and none
 for an uncorrectable one. The inverse asserts its result times its input is one.
-The cut asserts rows in order and a flush only while block 19 waits. The
+The cut asserts rows in order, a flush only while block 19 waits and at
+most one case chosen, and checks at elaboration that the stretches of every
+case fill its block once. The
 buffer asserts rows in order within an open codeword, no overflow of the
 ring, the records, the block store, the check results, the output FIFO and
 the marker FIFO, a verdict only for a stored codeword, regrouped rows
