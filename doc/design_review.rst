@@ -433,3 +433,76 @@ before the RS-FEC RTL was written.
        without waiting for the next codeword.
      - ``fec_back`` and ``fec_dec`` (codewords back to back and with gaps,
        clear and reset in mid-codeword), ``fec_dec_reset``
+
+7. Review of the landed RS-FEC receive
+======================================
+
+The RS-FEC RTL, its tests and its known issues were read against the
+specification after it landed. The following table lists the cases found,
+their fixes and the runs that cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 7.1
+     - A write of MARKER_INTERVAL while a port is aligned in RS-FEC mode
+       reached marker lock, the deskew row counter and the front ends at
+       different times, and the front ends kept their FEC lane lock. A
+       value that is not a multiple of 4 put marker lock (interval x 5
+       chunks) and the row counter (interval / 4 codewords) on different
+       spacings.
+     - high
+     - The port registers its mode and its interval once, rounds the
+       interval down to a multiple of 4 in RS-FEC mode, and restarts every
+       unit with one pulse when either changes (interface specification,
+       sections 4.2 and 10.2). FEC_STATUS.INTERVAL_ROUNDED shows a rounded
+       value.
+     - ``fec_interval_change`` (shorter and longer, 2 ports and 1 port at
+       depth 128), ``fec_interval_round``, ``interval_change`` (PCS mode),
+       ``marker_lock_fec``, ``deskew_fec``
+   * - 7.2
+     - The port formed one mode change pulse for the decoder, while the
+       front ends, marker lock, deskew, the descrambler and the stamp
+       calculator each detected the change again on their own register, so
+       their views of the mode could differ by a cycle or more.
+     - medium
+     - Every unit takes the port's registered mode and its one restart
+       pulse, and the local detectors are gone. The front ends carry the
+       restart through their settings handshake and return the applied
+       mode, which an assertion at the port compares with the port's mode
+       outside 32 core cycles after a restart. Blocks formed before a lane
+       applied the restart are discarded.
+     - ``fec_mode_change``, ``lane_rx_fec`` (restart with the mode
+       unchanged, two restarts close together), ``pcs_decode``, ``stamp``,
+       the port assertions in every top-level test
+   * - 7.3
+     - At the top level the RS-FEC model sent only idle, start, terminate
+       and error control blocks, so ordered sets and the other control
+       types as the first control block of a transcoded block were checked
+       by the descrambler's unit test only. The new test found that
+       BLK_ERR_CNT counted decoder words holding error blocks rather than
+       the blocks, in both modes.
+     - medium
+     - The model sends ordered sets, every accepted control type and the
+       undecoded types at every position of a transcoded block, and the
+       specification gives what each block does inside and outside a frame
+       (section 4.2). BLK_ERR_CNT counts up to four error blocks per cycle.
+     - ``fec_control_types`` (accepted and undecoded mixes, 1 and 2
+       ports), ``control_types`` (PCS mode), ``pcs_decode``, ``regs``
+   * - 7.4
+     - The idle RS-FEC hardware tripled the Verilator time of every
+       top-level test, so the one-port servo rows ran on a build without
+       it, away from the default build that the servo targets name.
+     - low
+     - Constant field multiplies are bit matrices formed at elaboration,
+       and the search, syndrome, solver and block cut form their next
+       state inside their register enables. The servo rows run on the
+       default build again.
+     - the servo rows of the test list, ``fec_dec`` and ``fec_back``
+       rows, the equivalence runs of the changed decoder modules
