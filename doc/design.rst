@@ -284,7 +284,7 @@ Port            Direction Meaning
 The following table lists the fields of ``hist``, where a
 change lies at edge b when R(b − 1) differs from R(b), and ρ(R) is R over
 ``RATE_NOMINAL`` with ``RHO_FRAC_W`` fraction bits, truncated or one unit
-above it (section 4.13).
+above it (section 4.15).
 
 ========================== ==========================================================
 Field                      Value for edge n
@@ -1273,7 +1273,378 @@ skew        out    [19:0][7:0]      Depth of each lane less the smallest,
                                     last marker round or codeword
 =========== ====== ================ ========================================
 
-4.4 Descrambler and decoder
+4.4 RS-FEC decoder, syndromes and key equation
+----------------------------------------------
+
+The first half of ``mtsu_fec_dec`` turns the rows of a codeword into
+symbols, forms its syndromes and solves the key equation. It is built from
+``mtsu_fec_regroup``, ``mtsu_fec_syndrome`` and ``mtsu_fec_keyeq``, which
+hand on one result per codeword in order (section 3.12). Each takes
+``clear``, which drops everything in flight, and resets only its control
+state. The code and the symbol order are those of the interface
+specification, section 10.2.
+
+Field products use ``gf_mul`` of the package, which reduces the high bits of
+the carry-free product with a table of α^10 to α^18. A constant multiply is
+a bit matrix built at elaboration (``gf_const_matrix``), each output bit the
+XOR of the input bits that its row selects (``gf_apply``). The wide
+next-state logic (regrouped symbols, syndrome terms, cell updates, the
+evaluator, the search sums and the group lists) is written inside the enable
+of the register that takes it. Synthesis gives the same logic as from a
+separate combinational block, and Verilator skips it in cycles without
+work, so an idle decoder adds little to the simulation time of a port in
+PCS mode.
+
+Regrouping
+~~~~~~~~~~
+
+Row r holds lane bits 66r to 66r + 65 of each FEC lane and so completes the
+lane positions m with 10m + 9 ≤ 66r + 65 that earlier rows left open. These
+are the same on all four lanes, so the row gives the codeword symbols
+4 M(r − 1) to 4 M(r) − 1 with M(r) = ⌊66 (r + 1) / 10⌋: 24 symbols (six per
+lane) or 28 (seven per lane, ``out_wide``). Row 0 is narrow and row 19 wide.
+Each lane keeps the top 9 bits of its last chunk. A row's 66 bits go above
+them and the vector is shifted right by 9 − c, where c = 66r − 10 M(r − 1)
+(0 to 8) is the number of bits carried, so symbol j of the lane lies at bits
+10j to 10j + 9. ``out_sym[4j + x]`` is symbol j of lane x. The pattern comes
+from a table of the 20 rows indexed by ``in_row.row``, so a row 0 restarts
+it. The unit is used again on the read side of the codeword buffer. A clear
+zeroes the carried bits, and a row in the cycle of a clear is dropped.
+
+Syndromes
+~~~~~~~~~
+
+S_j = r(α^j) for j = 0 to 13 is formed by one Horner step per row,
+S_j ← S_j α^(jn) + D_j, where n is 24 or 28 and
+D_j = Σ_k sym_k α^(j(n − 1 − k)). Every constant multiply is a matrix of
+XORs built at elaboration from the powers of α. The data term takes two
+stages. The first forms each half of it, over symbol places 0 to 13 and 14
+to 27, with the weights α^(j(27 − k)) of a wide row. The second adds the
+halves and, for a narrow row, whose places 24 to 27 are zero, multiplies the
+sum by α^(−4j). The syndrome registers then take the multiply by
+α^(24j) or α^(28j), an XOR and, on row 0, a restart, so the loop holds one
+constant multiply. ``syn.zero`` is registered from the last step together
+with the syndromes. A last row is taken only when the codeword's row 0 was
+taken since the last clear, so a codeword cut by a clear gives no syndromes.
+Rows may come back to back across codewords, one codeword every 20 cycles.
+
+Key equation
+~~~~~~~~~~~~
+
+The solver is the reformulated inversionless Berlekamp-Massey array (riBM)
+of Sarwate and Shanbhag, with 3t + 1 = 22 cells. Cell i holds δ_i and θ_i,
+and each iteration takes one cycle: δ_i ← γ δ_(i+1) + δ_0 θ_i, and when
+δ_0 ≠ 0 and k ≥ 0 also θ_i ← δ_(i+1), γ ← δ_0 and k ← −k − 1, otherwise
+k ← k + 1. The syndromes load δ_i = θ_i = S_i for i < 14, δ_21 = θ_21 = 1,
+γ = 1 and k = 0. The cell path is a variable multiply and an XOR, since
+δ_0 θ_i and γ δ_(i+1) are formed side by side, and no division is needed.
+After 14 iterations δ_7 to δ_14 hold Λ with a nonzero scale, and
+k = 14 − 2L, so ``fail`` is the sign of k. While L ≤ 7, Λ_0 is the product
+of γ over the 14 iterations, which is never zero. The cells' δ_0 to δ_6 then
+hold the high-order evaluator of riBM, which belongs with another form of
+the error value, so Ω is formed apart, in the cycle after the iterations:
+Ω_i = Σ_(j ≤ i) S_(i−j) Λ_j for i = 0 to 6, 28 variable multiplies into XOR
+trees, from S_0 to S_6 held since the load. This Ω is S(x) Λ(x) mod x^7 with
+the scale of Λ, and with the first root α^0 the error value at a root X^(−1)
+is Ω(X^(−1)) / Λ_odd(X^(−1)). For a clean codeword every δ_0 is zero, the 1
+of δ_21 shifts down to δ_7, and Λ = 1, Ω = 0.
+
+The array holds one codeword. New syndromes may load it 15 cycles after the
+previous ones, and the syndrome unit gives them at most once in 20 cycles.
+
+Latency
+~~~~~~~
+
+============================================ ==============================
+From and to                                  Cycles
+============================================ ==============================
+Row in (``in_valid``) to regrouped row       1
+Regrouped last row to ``syn_valid``          3
+``syn_valid`` to ``key_valid``               16 (load, 14 iterations, Ω)
+Row 19 in to ``key_valid``                   20
+Shortest spacing of ``syn_valid`` accepted   15
+============================================ ==============================
+
+Assertions
+~~~~~~~~~~
+
+The regrouping asserts rows in order within a codeword, row numbers below 20
+and zeros in places 24 to 27 of a narrow row. The syndrome unit asserts one
+output per codeword taken whole, three cycles after its last row, with 20
+rows taken and ``zero`` matching the syndromes. The solver asserts that
+syndromes never arrive while it iterates, one key per syndrome set at a
+latency of 16 cycles, and that a clean codeword gives a constant nonzero Λ,
+Ω = 0 and no ``fail``.
+
+Implementation results
+~~~~~~~~~~~~~~~~~~~~~~
+
+The following table gives synthesis results of each unit alone for ASAP7 at
+the slow corner and a 1.739 ns clock, with ideal clocks, from
+``tools/synth.sh`` on the three units. The worst setup paths of all three
+start at input ports, which the constraints give half a cycle: the row
+number that selects the shift of every lane, the data term of the first
+half, and ``syn_valid``, which starts the load of the 440 cell registers. In
+the decoder the syndrome registers drive the solver directly.
+
+============================= ========== ========== ==========
+Quantity                      Regroup    Syndromes  Key eq.
+============================= ========== ========== ==========
+Cells                         1,558      7,675      13,717
+Registers                     323        571        676
+Area                          228 µm²    1,148 µm²  1,708 µm²
+Worst setup slack             +105 ps    +183 ps    +141 ps
+Register to register          +776 ps    +270 ps    +378 ps
+Setup slack, layout estimate  +124 ps    +113 ps    +100 ps
+Worst hold slack (fast)       +40 ps     +34 ps     +32 ps
+============================= ========== ========== ==========
+
+Unit test
+~~~~~~~~~
+
+``dv/unit/tb_fec_front.sv`` chains the three units. It has its own field
+arithmetic from log and antilog tables, builds g(x) and encodes random
+messages, all-zero and all-one messages by division of m(x) x^14 by g(x),
+and adds 0 to 14 random symbol errors, errors in symbols 0 and 527, and
+errors c x^m ∏_(j<d) (x − α^j) for d = 7 to 13, whose locators are longer
+than 7. It cuts the codewords into lanes and rows as section 10.2 gives,
+with random values in every other field of the row. It checks every
+regrouped row (range, flags, symbols and zero places), the syndromes against
+a direct evaluation, ``zero`` and ``fail`` against a Berlekamp-Massey with
+inversions, Λ against that locator up to its scale, Ω against
+S(x) Λ(x) mod x^7, and for up to 7 errors that the roots of Λ among the 528
+positions are exactly the error positions and that Ω / Λ_odd gives each
+error value. Outputs are checked at their fixed latencies. Rows run back to
+back, with short and long gaps, with a row 0 in the middle of a codeword,
+with a clear at each cycle from a codeword's last row to its key, with a
+clear on row 1, 2, 3 or 4, while row 0 is in each stage of the syndrome
+unit, which must drop the codeword, and across a reset with rows in every
+unit. The row after a clear is checked with zeros in its carried bits.
+
+
+4.5 RS-FEC decoder, search, buffer and blocks
+---------------------------------------------
+
+The second half of ``mtsu_fec_dec`` finds the errors of each codeword,
+holds its rows until the result is known, corrects them and cuts the
+message into 257-bit transcoded blocks. It is built from
+``mtsu_fec_search`` with ``mtsu_fec_inverse``, and ``mtsu_fec_buffer`` with
+``mtsu_fec_cut``. The rows of the input go both to the first half and to
+the buffer, and the search passes one result per codeword, in order, to the
+buffer. Every unit takes ``clear``, which drops everything in flight, and
+resets only its control state.
+
+Error search
+~~~~~~~~~~~~
+
+Position i (0 to 527, transmission order) has the locator α^(527 − i), so
+the search evaluates Λ, Λ_odd and Ω at α^(496 + i). It takes 27 positions
+per cycle in 20 steps. On ``key_valid`` term k of each polynomial is loaded
+as its coefficient times α^(496k), and each step multiplies it by
+α^(27k), so the loop closes over one constant multiply. Position 27s + g of
+step s is the sum of the terms times α^(gk), 15 constant multiplies per
+position, with the even and odd parts of Λ kept apart. A root is a position
+below 528 where the two parts are equal. The hits, Λ_odd and Ω of a step are
+registered and then placed in a list of seven in two stages. Root counts are
+thermometer codes that saturate at eight. The first stage splits the 27
+positions into three groups of nine and packs the hits of each group into a
+local list of up to seven entries, by a chain of at most nine multiplexers.
+It also registers the count of each group and the sum of the counts of the
+groups ahead of it. The second stage adds the roots of earlier steps to
+these sums and shifts each local list to its first free slot, so the count
+of the codeword closes over one thermometer addition. The codeword's key
+fields move with each stage, so a key may load in the cycle of the previous
+codeword's last step.
+
+The codeword is clean when ``key.zero`` is set. It is uncorrectable when
+``key.fail`` is set, Λ is zero, BYPASS_CORR is set, or the root count
+differs from the degree of Λ. Otherwise each root is corrected. The list is
+then copied out, and its seven entries pass one per cycle through
+``mtsu_fec_inverse``, which forms Λ_odd^1022 in four stages of squarings
+and one variable multiply each, and a last multiply by Ω gives the error
+value. The result holds seven ``fec_fix_t`` entries, a valid bit for each
+and the verdict. An uncorrectable or clean codeword has no valid entry.
+BYPASS_CORR is sampled with the key.
+
+Codeword buffer
+~~~~~~~~~~~~~~~
+
+Rows are written, one cycle after they arrive, to a ring of 128 rows in an
+``mtsu_ram_1r1w``. An entry holds the four 66-bit chunks and eight even
+parity bits, each over 33 bits. Row r of a codeword is written at the
+codeword's first entry plus r, and the codeword is committed by its last
+row. A row 0 restarts the open codeword in place, and a row that is not the
+next one of the open codeword is dropped, as are rows after a clear until a
+row 0. A codeword cut off in this way leaves nothing in the ring, and the
+syndrome unit gives it no syndromes. Row 0 of a codeword also opens one of
+eight records in flops. A record holds the marker group flag, the tag,
+physical lane, ring depth and deskew parity mark of the four chunks of row
+0, and later the verdict and corrections from the search, with BYPASS_IND
+sampled at that time. The search results arrive in codeword order, so the
+record to fill is the next one in turn.
+
+The read side reads the rows of the oldest record once it has its verdict,
+one per cycle, and frees each ring entry as it is read. Read data pass a
+second ``mtsu_fec_regroup`` and the corrections are added to the symbols.
+The place of each correction in the row is found a stage ahead from a table
+of the first symbol of each row, so the correction stage is an AND-OR of
+seven values per symbol.
+
+Blocks
+~~~~~~
+
+``mtsu_fec_cut`` shifts each corrected row into a window of three rows of
+28 symbols, where a narrow row fills the lower 240 bits. Row r ends at
+codeword bit 40 ⌊66 (r + 1) / 10⌋, so block j is complete with row j + 1
+at the latest and starts no earlier than row j − 1. Each step therefore
+emits at most one block at a fixed place in the window: block 0 with row 1,
+block r − 1 with row r, and block 19 of the previous codeword with the next
+row 0. When no next codeword is ready, the read side sends a flush step
+without a row for block 19. A block takes one stretch of bits from each
+row of the window that holds part of it. The shifts and masks of the
+stretches of all 20 cases are built at elaboration, so the cut is a 20-way
+AND-OR of shifted windows. Blocks 0 to 4 of a marker codeword are dropped,
+and block 5 leaves with ``am`` set. A codeword takes 20 steps, and a flush
+only fills an idle cycle.
+
+Blocks are written to a store of 32 blocks in an ``mtsu_ram_1r1w``, each
+with its codeword's tags and marks, and leave through a three-entry output
+FIFO. A codeword's blocks leave the store only after its row 19 has passed
+the parity check, so a parity error in any row marks every block of the
+codeword. A row is read only while the store has room for every block of
+the steps in flight, so the store never overflows and backpressure is taken
+up by the ring. ``mrk`` is held in a four-entry FIFO filled when block 5 of
+a marker codeword is cut. ``mrk_valid`` is high while that block is offered
+(``out_valid`` with ``am``), and ``mrk`` is taken with the block's
+transfer, so no path runs from ``out_ready`` to an output.
+
+The following table gives the marks of each block.
+
+=============== ====================================================
+Field           Set when
+=============== ====================================================
+``err``         The codeword is uncorrectable and BYPASS_IND is clear,
+                or a row of the codeword failed the buffer parity check
+``bad``         The codeword is uncorrectable, a row failed the buffer
+                parity check, or the row 0 chunk of FEC lane 0 carried
+                a deskew parity mark
+``tag``         Row 0 chunk of FEC lane 0, with ``phys`` and ``depth``
+=============== ====================================================
+
+Results and restart
+~~~~~~~~~~~~~~~~~~~
+
+``evt`` is registered from the search result, so ``done`` pulses once per
+codeword taken whole, in order, ahead of its first block. ``sym[x]`` counts
+the corrections whose position modulo 4 is x. A run counter counts
+uncorrectable codewords in order and a clean or corrected codeword ends the
+run. On the third, the run starts again and ``restart`` pulses with that
+codeword's ``done`` unless BYPASS_IND is set. The run counts while
+BYPASS_IND is set as well, and a clear starts it again. ``perr`` pulses
+once for each codeword with a buffer parity error, when its row 19 is
+checked.
+
+A clear or reset drops every codeword in flight: records, ring, block store,
+output FIFO and the search and divider pipelines. A codeword cut off by a
+clear or reset gives no result and no block.
+
+Latency and storage
+~~~~~~~~~~~~~~~~~~~
+
+The following table gives the latencies with ``out_ready`` high, measured in
+the unit test with the solver of section 4.4.
+
+============================================ ==============================
+From and to                                  Cycles
+============================================ ==============================
+``key_valid`` to search result               35
+Row 19 in to search result                   55
+Row 19 in to block 0 of the codeword out     80
+Row 0 in to block 0 out                      99
+Spacing of codewords at every stage          20
+============================================ ==============================
+
+The following table gives the storage of one decoder.
+
+=========================== ============== ===================================
+Store                       Size           Built as
+=========================== ============== ===================================
+Row ring                    128 x 272      ``fakeregfile_64x64``, 2 x 5 tiles
+Block store                 32 x 300       ``fakeregfile_32x46``, 1 x 7 tiles
+Codeword records            8 x 291        flops
+Output FIFO                 3 x 299        flops
+Marker chunk FIFO           4 x 140        flops
+Cut window                  840            flops
+Search, list and divider    about 2,000    flops
+=========================== ============== ===================================
+
+The ring holds 6.4 codewords. Back to back at one row per cycle, a row
+waits about 99 cycles to be read, so the ring holds about five codewords at
+most. The unit test saw a peak of 79 rows, with output stalls of 60 cycles
+at line rate.
+
+Implementation results
+~~~~~~~~~~~~~~~~~~~~~~
+
+The following table gives synthesis results for ASAP7 at the slow corner
+and a 1.739 ns clock, with ideal clocks, from ``tools/synth.sh``. The
+buffer includes ``mtsu_fec_cut`` and its second regrouping, and its area
+includes 2,870 µm² of macros. The decoder includes the units of section
+4.4, and its worst path runs through the correction table of the buffer.
+The worst path of the search alone runs from the ``key_valid`` port to the
+step base under the port delay of the constraints. Its worst path between
+registers runs from the root count to the list, with 248 ps to spare, and in
+the decoder every path of the search has more than 240 ps to spare.
+
+============================= ========= ========= ========= ========= ==========
+Quantity                      Search    Inverse   Cut       Buffer    Decoder
+============================= ========= ========= ========= ========= ==========
+Cells                         16,408    712       4,787     26,205    68,338
+Registers                     2,081     74        776       5,683     9,345
+Area                          2,376 µm² 98 µm²    702 µm²   6,670 µm² 12,386 µm²
+Worst setup slack             +80 ps    +285 ps   +281 ps   +260 ps   +153 ps
+Setup slack, layout estimate  +104 ps   +172 ps   +100 ps   +120 ps   +102 ps
+Worst hold slack (fast)       +22 ps    +22 ps    +44 ps    +14 ps    +11 ps
+============================= ========= ========= ========= ========= ==========
+
+Assertions
+~~~~~~~~~~
+
+The search asserts that a key arrives only at the last step of the previous
+search, that the divider is idle when a list is ready, that the root count
+is a thermometer code, group sums that grow along the step, at most one
+list entry for each slot, at most seven corrections per codeword and none
+for an uncorrectable one. The inverse asserts its result times its input is one.
+The cut asserts rows in order, a flush only while block 19 waits and at
+most one case chosen, and checks at elaboration that the stretches of every
+case fill its block once. The
+buffer asserts rows in order within an open codeword, no overflow of the
+ring, the records, the block store, the check results, the output FIFO and
+the marker FIFO, a verdict only for a stored codeword, regrouped rows
+aligned with the read pipeline, and ``out`` stable while ``out_valid`` is
+high and ``out_ready`` low. The top asserts one ``done`` per codeword taken
+whole and ``mrk_valid`` exactly while a block with ``am`` is offered.
+
+Unit test
+~~~~~~~~~
+
+``dv/unit/tb_fec_back.sv`` is a smoke test of the whole decoder. It has its
+own field arithmetic and a systematic encoder by division of m(x) x^14 by
+g(x), checks that every codeword has zero syndromes, and adds 0 to 7 random
+symbol errors, or 8 to 20 for an uncorrectable codeword. Rows carry random
+tags and depths. Every block is checked against the encoded codeword, or the
+received one when uncorrectable, with its slot, ``am``, ``err``, ``bad`` and
+tags, and every ``evt``, ``restart``, ``perr`` and ``mrk``. It runs every
+error count back to back, marker codewords with deskew parity marks, runs
+of uncorrectable codewords, BYPASS_IND and BYPASS_CORR, a bit flipped in
+the ring in rows 0, 11 and 19, random codewords at line rate with
+``out_ready`` low in a random quarter of the cycles, and again with
+``out_ready`` low for 60 cycles in every 200, a clear and a reset in
+mid-codeword, rows without their row 0 after a clear, a codeword cut by a
+new row 0, and random codewords back to back.
+
+
+4.6 Descrambler and decoder
 ---------------------------
 
 ``mtsu_pcs_decode`` accepts one ``dsk_word_t`` per cycle into a two-word
@@ -1364,7 +1735,7 @@ only an ``eof`` at block 0 with no bytes, ``eof_err`` set, ``eof_cancel``
 when no data byte had been delivered, and ``eof_perr`` as collected so far.
 Start numbers continue across an abort.
 
-4.4.1 RS-FEC mode
+4.6.1 RS-FEC mode
 ~~~~~~~~~~~~~~~~~
 
 In RS-FEC mode the words come from the RS-FEC decoder on ``fec_valid``,
@@ -1372,7 +1743,7 @@ In RS-FEC mode the words come from the RS-FEC decoder on ``fec_valid``,
 per transfer, and ``in_ready`` stays low. In PCS mode ``fec_ready`` stays
 low. The port sends a restart with every change of ``fec_mode``, and the
 decoder applies the new mode in the cycle in which the registered restart
-aborts the stream (section 4.4). The decoder keeps no copy of the previous
+aborts the stream (section 4.6). The decoder keeps no copy of the previous
 mode. The mode leaves reset as PCS mode, and a build with ``cfg.fec`` zero
 has no transcoder and reads the mode as zero.
 
@@ -1477,7 +1848,7 @@ kept, a core reset in mid-traffic and a mode change each way with its restart
 pulse, each with a frame open. The PCS run also has a restart with the mode
 kept and a frame open.
 
-4.5 Lane-time tracker
+4.7 Lane-time tracker
 ---------------------
 
 ``mtsu_lane_tracker`` estimates, for one physical lane, the time base at the
@@ -1666,7 +2037,7 @@ trackers of a port. Its last register carries a keep attribute, because
 synthesis otherwise merges it across the trackers, and one register then
 drives the edge-time adders of every lane.
 
-4.6 Stamp calculator
+4.8 Stamp calculator
 --------------------
 
 ``mtsu_stamp`` turns the tag of every start record into a time-of-day stamp.
@@ -1715,7 +2086,7 @@ Port              Direction Meaning
 ``stamp_invalid`` out       Pulse with every stamp whose status is invalid
 ================= ========= =====================================================
 
-4.6.1 Stamp definition
+4.8.1 Stamp definition
 ~~~~~~~~~~~~~~~~~~~~~~
 
 All values below are integers in tb units (ns with 16 fraction bits) unless
@@ -1749,7 +2120,7 @@ lane (the largest change from the k × 640 ps term is zero), so PCS stamps
 are unchanged. X then equals W(r) + k × 0.368 T on the N scale, where W(r)
 is the earliest time at which the first bit of any lane's block of the
 start's round crossed the PMA. The conversion uses the history set named in
-section 4.6.4, for edge n, with the triple (E, sec, ns, frac, epoch) of its
+section 4.8.4, for edge n, with the triple (E, sec, ns, frac, epoch) of its
 ``tod``. All spans
 below are taken modulo 2^32 and read signed. With D = ``nom`` − X, the
 stamp is invalid when D < 0 or D ≥ 2^29, or when ``horizon_valid`` is set
@@ -1777,7 +2148,7 @@ puts X outside the window whatever the other terms are, so a tag far from
 terms cannot alias it: ``t_last`` is taken within a few cycles of N, and an
 offset that passes the coarse check stays below 2 µs.
 
-4.6.2 Mapping
+4.8.2 Mapping
 ~~~~~~~~~~~~~
 
 A start record is registered on arrival and enters the mapping pipeline in
@@ -1803,7 +2174,7 @@ constant multiply is written as six shifted copies of p (2^22 + 2^20 − 2^15
 reduced in one carry-save stage of four levels and added in two stages of
 16-bit segments over the 36-bit product.
 
-4.6.3 Offset sets
+4.8.3 Offset sets
 ~~~~~~~~~~~~~~~~~
 
 A round is the sequence of tags of lanes 0 to 19 from words 0 to 4 in order,
@@ -1851,7 +2222,7 @@ pulse, in the cycle in which the unit takes the new mode. After reset
 as a change. A marker word that arrives in the cycle of a clear belongs to
 the next round.
 
-4.6.4 Timing
+4.8.4 Timing
 ~~~~~~~~~~~~
 
 The following table gives the cycles, relative to a start record received in
@@ -1874,7 +2245,7 @@ change is added in parallel. The spans are added in the next two stages. The
 window, horizon and change tests are sign and zero tests of the spans. They
 take a stage of their own between the adds and the selection, because 32-bit
 compares and the loads behind them did not fit one cycle at the slow corner
-in this unit (section 4.6.3). ``mtsu_stamp_scale`` registers copies of the selected span
+in this unit (section 4.8.3). ``mtsu_stamp_scale`` registers copies of the selected span
 and rate, one for each segment of the other, forms 33 partial products of 11
 by 3 bits, reduces them with the elapsed time, the latency and the asymmetry
 in two carry-save stages (four levels each) and adds the result in two. The
@@ -1885,7 +2256,7 @@ is used by every start record received at least 64 cycles after the last
 marker word of its round, plus one cycle for each start record received in
 between, and by no start record received before that word.
 
-4.6.5 Latency and asymmetry
+4.8.5 Latency and asymmetry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The applied ``latency`` and ``asym`` reset to zero. When ``port_cfg`` holds
@@ -1896,7 +2267,7 @@ cycle in which the new values were first present. Every stamp that uses new
 values is therefore in a new epoch, and stamps within one epoch never
 decrease. No drain of the pipeline is needed.
 
-4.6.6 Status
+4.8.6 Status
 ~~~~~~~~~~~~
 
 The following table gives the stamp status, checked from the top.
@@ -1907,12 +2278,12 @@ Status     Condition
 invalid    Tracker not acquired, no set held, set invalid, coarse check
            of the lane failed, depth check failed, ``start.fault``, start
            outside the window of the history set or before its horizon
-           (section 4.6.1), or a clear event while the start was in flight
+           (section 4.8.1), or a clear event while the start was in flight
 degraded   Tracker degraded or set degraded
 valid      Otherwise
 ========== ==============================================================
 
-4.6.7 RS-FEC mode
+4.8.7 RS-FEC mode
 ~~~~~~~~~~~~~~~~~
 
 With ``fec_mode`` high, a marker codeword gives one marker word with
@@ -1923,7 +2294,7 @@ time less the earliest of the four. The set replaces the one in force only
 when all four are mapped, its status is the worst status of the trackers
 that mapped it, and a marker chunk with a parity mark makes it invalid until
 the next clean set replaces it. The coarse check uses chunk depths (section
-4.6.3).
+4.8.3).
 
 The decoder gives every start the tag, physical lane and ring depth of the
 first chunk of its codeword on FEC lane 0, with ``lane`` 0 and the start's
@@ -1932,15 +2303,15 @@ less the offset of FEC lane 0, plus the position term, and equals W(c) + p ×
 B for codeword c (interface specification, section 10.6). ``start.fault``
 is set by the decoder for an uncorrectable codeword, a codeword buffer
 parity error or a deskew parity error in the tag's chunk, and makes the
-stamp invalid. The other status rules of section 4.6.6 apply with FEC lanes
+stamp invalid. The other status rules of section 4.8.6 apply with FEC lanes
 in place of PCS lanes.
 
 The port sends a restart with every change of ``fec_mode``, and the unit
 keeps no copy of the previous mode. The restart clears the set like a port
-fault (section 4.6.3), and the stamps of starts in flight at the restart are
+fault (section 4.8.3), and the stamps of starts in flight at the restart are
 invalid.
 
-4.6.8 Implementation results
+4.8.8 Implementation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The following table gives synthesis results for ASAP7 at the slow corner and
@@ -1963,10 +2334,10 @@ unit's boundary, through the clear fanout to the walk counter of the offset
 sets. A run before the reduction module was shared gave +138 ps on every
 path, with the mode select of the depth products in the offset walk as the
 worst. The final adds of the two multiplies take 16-bit segments (section
-4.6), because with 24-bit segments the unit alone met the clock by 69 ps but
+4.8), because with 24-bit segments the unit alone met the clock by 69 ps but
 the same adders missed it by up to 29 ps in the default build.
 
-4.6.9 Unit test
+4.8.9 Unit test
 ~~~~~~~~~~~~~~~
 
 ``dv/unit/tb_stamp.sv`` drives four lane clocks at +87 ppm with known phases,
@@ -1974,7 +2345,7 @@ an exact tracker model on the N scale, 20 PCS lanes with random skew up to 64
 blocks and a time-of-day model with steps. Its own model of the history set,
 written from section 3.11, drives ``hist`` two cycles behind ``tod``, and
 pending latency and asymmetry values go to an epoch when it first appears on
-``hist`` (section 4.6.5). The
+``hist`` (section 4.8.5). The
 applied rate changes by random amounts up to the largest rate limit, once
 early on and then at random edges and in bursts of five to eight changes.
 The testbench computes every expected stamp in real arithmetic from the
@@ -2019,7 +2390,7 @@ before the RS-FEC mode was added. The stamps of the PCS part, seed 1, were ident
 in every bit to those of the revision before the RS-FEC mode in both
 simulators. The test runs at seeds 1 to 3 in the unit list.
 
-4.7 Frame output
+4.9 Frame output
 ----------------
 
 ``mtsu_frame_out`` stores each frame from the decoder in a frame buffer,
@@ -2032,7 +2403,7 @@ and delays every end record by its latency. The committer
 writes descriptors. The reader (``mtsu_frame_reader``) fetches descriptors and
 frame beats and drives the stream at up to one beat per cycle.
 
-4.7.1 Ports
+4.9.1 Ports
 ~~~~~~~~~~~
 
 The following table lists the ports. Event outputs pulse for one cycle.
@@ -2058,7 +2429,7 @@ perr          out    logic            A beat read from the buffer failed parity
 fcs_err       out    logic            The committed frame failed its FCS check
 ============= ====== ================ ==============================================
 
-4.7.2 Writer
+4.9.2 Writer
 ~~~~~~~~~~~~
 
 The first byte of every frame is placed at byte 0 of its first beat. A frame's
@@ -2114,7 +2485,7 @@ drives only this select, because the fill register itself steers the lane
 window with a fan-out of about 250. Whether one and two more beats fit under
 the frame's limit is also held in registers beside the beat count.
 
-4.7.3 Drops, truncation and cancels
+4.9.3 Drops, truncation and cancels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A frame is dropped whole when one of the following occurs:
@@ -2140,7 +2511,7 @@ is ``max_len`` taken at the frame's start, and a value below 64 is taken as
 because the decoder counts cancels, and its stamp is discarded. A frame that
 ends with no data bytes is treated in the same way.
 
-4.7.4 Committer
+4.9.4 Committer
 ~~~~~~~~~~~~~~~
 
 Stamps wait in a 32-entry FIFO, which covers the write queue and the check's
@@ -2179,7 +2550,7 @@ commit pointer seen by the reader moves with the descriptor write, so a
 descriptor can be fetched at the earliest in the fifth cycle after its end
 record is written.
 
-4.7.5 Frame check
+4.9.5 Frame check
 ~~~~~~~~~~~~~~~~~
 
 ``mtsu_frame_fcs`` checks the CRC-32 of each frame from the beats that the
@@ -2240,7 +2611,7 @@ elaboration by running the bit-serial register on unit vectors. The frame
 state, the stage valid bits and the short-frame flags are reset, and the
 data stages load only with a valid beat or end.
 
-4.7.6 Reader and TUSER
+4.9.6 Reader and TUSER
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The reader prefetches up to four descriptors and keeps up to four beats in an
@@ -2276,7 +2647,7 @@ carries both sets. Every beat is checked against its parity as it is read. A
 failure pulses ``perr`` once for that beat and sets err on the frame's last
 beat. It does not pulse ``frame_err``, which is counted at commit.
 
-4.7.7 Storage
+4.9.7 Storage
 ~~~~~~~~~~~~~
 
 The following table lists the storage, with widths for the default build.
@@ -2300,7 +2671,7 @@ stamp FIFO). Both FIFOs read their entries through a copy padded with zeros
 to a power of two, so a depth that is not one never lets the read pointer
 select past the last entry.
 
-4.7.8 Rates
+4.9.8 Rates
 ~~~~~~~~~~~
 
 A 64-byte frame takes two beats, so back-to-back 64-byte frames at line rate
@@ -2310,7 +2681,7 @@ cycle in four. Frames of 65 and 66 bytes take three beats and need about
 slowly fills and some of them are dropped and counted. Every delivered frame
 keeps its own stamp.
 
-4.7.9 Reset
+4.9.9 Reset
 ~~~~~~~~~~~
 
 ``rst_n`` clears all pointers, counters, queues and the frame check.
@@ -2318,8 +2689,8 @@ keeps its own stamp.
 without a count, and a word in the first cycle after release is accepted. Start numbers are expected to
 restart from zero, as the decoder shares the reset.
 
-4.7.10 Verification
-~~~~~~~~~~~~~~~~~~
+4.9.10 Verification
+~~~~~~~~~~~~~~~~~~~
 
 The unit testbench drives decoder words and stamps directly and checks every
 byte, ``tkeep``, ``tlast``, TUSER and the event counts against its own model
@@ -2359,8 +2730,8 @@ input, which the unit constraints take to arrive half a cycle late, and meets
 the clock by 9 ps. Hold at the fast corner is met by 16 ps. The whole design
 has not been synthesized with the frame check, and layout has not been run.
 
-4.8 Time-of-day counter
------------------------
+4.10 Time-of-day counter
+------------------------
 
 ``mtsu_tod`` holds the time base and the time of day, applies steps and
 drives the PPS output. One instance serves the block.
@@ -2547,8 +2918,8 @@ falls on the first edge of its landing and a tick of the old period on the
 last edge before it. A width change 13 cycles before a rise must give a
 pulse of one of the two widths, the one that the rule gives.
 
-4.9 Registers, counters and interrupts
---------------------------------------
+4.11 Registers, counters and interrupts
+---------------------------------------
 
 ``mtsu_regs`` holds the AXI4-Lite slave (``mtsu_axil_slave``), the global
 page and one page per port (``mtsu_regs_port``). The global page is decoded
@@ -2722,7 +3093,7 @@ in a servo step's BUSY, a servo step waiting for BUSY, and a software step
 winning a tie with a waiting servo step when BUSY is clear and in the first
 free cycle.
 
-4.10 Reference capture
+4.12 Reference capture
 ----------------------
 
 ``mtsu_ref_capture`` turns PPS pulses and host mailbox commits into offset
@@ -2741,7 +3112,7 @@ runs the candidate and anchor logic with ``mtsu_ref_deadline`` and
 offset and ``mtsu_ref_mbx`` checks mailbox commits. The falling-edge sampler
 is the wrapper ``mtsu_sync_neg``.
 
-4.10.1 Ports
+4.12.1 Ports
 ~~~~~~~~~~~~
 
 The following table lists the ports. Event outputs pulse for one cycle.
@@ -2779,7 +3150,7 @@ CAL_START together starts a calibration of the new length. ``mbx`` is used
 in the cycle in which it arrives, so the sample carries the time base of the
 cycle in which MBX_SEQ took effect.
 
-4.10.2 Edge capture
+4.12.2 Edge capture
 ~~~~~~~~~~~~~~~~~~~
 
 ``pps_in`` enters ``mtsu_sync`` (two rising-edge stages) and ``mtsu_sync_neg``
@@ -2812,7 +3183,7 @@ selected path samples the input at least a quarter period from its
 transition. When the falling path missed the edge (a pulse shorter than a
 cycle), the rising path is used.
 
-4.10.3 Captured instant
+4.12.3 Captured instant
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``mtsu_ref_stamp`` computes C = E(n) - f(c) x R(n - 1) with the product
@@ -2829,11 +3200,11 @@ R(n - 1) is the value of the cycle before the one in which ``tod`` showed
 E(n). ``mtsu_ref_edge`` delays ``rate_tb`` by one to three cycles beside the
 time-base delays, and each detection copies the rate one cycle older than
 its copy of the time base, so every copy of E(n) in the table of section
-4.10.2 is held together with its R(n - 1). The stamp takes the three rates
+4.12.2 is held together with its R(n - 1). The stamp takes the three rates
 with the time-base copies at its start and selects the rate with the copy,
 so C follows its definition across every change of the applied rate.
 
-4.10.4 Validation
+4.12.4 Validation
 ~~~~~~~~~~~~~~~~~
 
 Validation runs while PPS_EN is set and no calibration runs, and for one
@@ -2871,7 +3242,7 @@ has always opened its candidate by then, and an on-time candidate whose
 guard time runs past X + PPS_WINDOW is accepted rather than counted missing.
 After a missing pulse X advances by one period.
 
-4.10.5 Offset
+4.12.5 Offset
 ~~~~~~~~~~~~~
 
 An accepted pulse starts ``mtsu_ref_convert``, which takes the time-of-day
@@ -2894,7 +3265,7 @@ REF_PERIOD - PPS_WINDOW, so the converter is always free for periods of
 the converter is busy restarts it, and the earlier pulse yields no sample
 and no accept event. An assertion flags that case.
 
-4.10.6 Calibration
+4.12.6 Calibration
 ~~~~~~~~~~~~~~~~~~
 
 The histogram holds 256 counts of 17 bits, two to a word, in a 128-word
@@ -2917,7 +3288,7 @@ CAL_START during a calibration restarts it, and takes priority over
 CAL_ABORT in the same cycle. CAL_ABORT ends the calibration with the old
 table. A calibration of 2^K edges ends 260 cycles after its last edge.
 
-4.10.7 Mailbox
+4.12.7 Mailbox
 ~~~~~~~~~~~~~~
 
 A commit is checked in the cycle it arrives. While MBX_CTRL.EN is clear a
@@ -2927,7 +3298,7 @@ with the offset and ``tod.tb`` of that cycle. When a sample is still waiting
 and ``mbx_smp_ready`` is low in that cycle, ``evt.mbx_overwrite`` pulses with
 ``evt.mbx_accept``.
 
-4.10.8 Timing
+4.12.8 Timing
 ~~~~~~~~~~~~~
 
 The following table gives the latencies, in core cycles.
@@ -2945,7 +3316,7 @@ Mailbox commit to sample valid and event         1
 Calibration, last edge to CAL_DONE               260
 ================================================ ==================
 
-4.10.9 Resets
+4.12.9 Resets
 ~~~~~~~~~~~~~
 
 ``rst_n`` clears every register: candidate, anchor, run, histogram touched
@@ -2954,7 +3325,7 @@ RAM contents are not reset and are never used before they are written. A
 calibration in progress is lost and the ideal table applies after the
 reset. Both sample valids and all events are low during reset.
 
-4.10.10 Implementation results
+4.12.10 Implementation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The following table gives the results of ``make synth-units`` for the unit
@@ -2980,7 +3351,7 @@ two 64x64 tiles of the table. The worst path runs in the converter
 the constraints give it a false path. The layout of the unit alone is given
 in the sign-off document, section 3.1.
 
-4.10.11 Unit test
+4.12.11 Unit test
 ~~~~~~~~~~~~~~~~~
 
 ``tb_ref_capture`` drives the time-of-day bus with its own 88-bit time base,
@@ -3032,7 +3403,7 @@ simulator. On the listed seed the largest offset error against the
 true instant was 4.3 ps in Verilator and 5.4 ps in the four-state simulator,
 with 258 and 233 edges moved.
 
-4.11 Servo
+4.13 Servo
 ----------
 
 ``mtsu_servo`` runs the loop of the interface specification, section 8.5,
@@ -3074,7 +3445,7 @@ Port                Direction Meaning
 ``evt``             out       ``servo_evt_t``: update and its kind, events
 =================== ========= =====================================================
 
-4.11.1 Sample intake and settings
+4.13.1 Sample intake and settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both ready outputs are one signal. It is high while the sequencer is idle,
@@ -3099,7 +3470,7 @@ the settings (G is ``period`` times 2^15 with the PPS source and the
 interval times 2^13 with the mailbox), and G less I is subtracted in two
 halves of 25 and 24 bits.
 
-4.11.2 Datapath
+4.13.2 Datapath
 ~~~~~~~~~~~~~~~
 
 Every sum is formed by ``mtsu_servo_add``, which compresses three 66-bit
@@ -3140,7 +3511,7 @@ in integer arithmetic, with no rounding other than the specified shifts.
 
 Every sample of the selected source starts with the stale operation, which
 forms T − L from the sample time base T and the landing L of the last step
-(section 4.11.4). A stale sample is discarded there and pulses
+(section 4.13.4). A stale sample is discarded there and pulses
 ``evt.stale``. The update grid of section 8.5 of the interface
 specification is kept as the next boundary B, a 64-bit time-base value. A
 sample that is not stale takes the gate operation, which forms T − B + G (x) and T − B + G − I (y) from the
@@ -3190,7 +3561,7 @@ PI update        90 to 100
 of a running update are kept in working registers and copied to ``stat``
 together, at the edge that raises ``evt.update``.
 
-4.11.3 Step handshake
+4.13.3 Step handshake
 ~~~~~~~~~~~~~~~~~~~~~
 
 At the N-th sample of a step run, ``step_req`` rises with ``evt.update``,
@@ -3205,9 +3576,9 @@ block must not issue a servo step once the request is low. A software step
 that arrives after the handshake of a sample cancels the step that the
 update of that sample decides: ``evt.update`` reports the kind "step taken"
 but no request is raised. A software step in the handshake cycle itself
-makes the sample stale (section 4.11.4), so it decides nothing.
+makes the sample stale (section 4.13.4), so it decides nothing.
 
-4.11.4 Steps in flight and stale samples
+4.13.4 Steps in flight and stale samples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both kinds of step reach the servo in the cycle after their issue edge w,
@@ -3234,7 +3605,7 @@ timer, because the timer restarts on every take, and leaves the grid, the
 runs, the prediction, F, P and the state as they were. The register block
 counts ``evt.stale`` in SERVO_STALE_CNT.
 
-4.11.5 Holdover
+4.13.5 Holdover
 ~~~~~~~~~~~~~~~
 
 ``mtsu_servo_hold`` registers ``tod.tb`` and subtracts the time base at its
@@ -3249,7 +3620,7 @@ The next sample of the selected source that is not stale is used as a
 first sample and starts a new grid, and ``evt.hold_leave`` pulses with its
 ``evt.update``.
 
-4.11.6 Enable, restart and source change
+4.13.6 Enable, restart and source change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Setting EN clears F, the adjustment, the runs and the prediction, sets the
@@ -3264,7 +3635,7 @@ update ends, and the update could then request a step. F and P are kept, and a s
 becomes TRACK. A change of SRC does the same and also restarts the holdover
 timer. It keeps a waiting step request.
 
-4.11.7 Rate word
+4.13.7 Rate word
 ~~~~~~~~~~~~~~~~
 
 ``nominal`` is registered on entry, and ``rate`` is ``nominal`` plus the
@@ -3272,7 +3643,7 @@ sign-extended adjustment, added in two 22-bit stages whose halves always
 belong to one adjustment. ``rate`` changes two cycles after ``stat.adj`` and
 three cycles after ``nominal``.
 
-4.11.8 Reset
+4.13.8 Reset
 ~~~~~~~~~~~~
 
 Every register has an asynchronous reset. After reset the state is OFF, the
@@ -3280,7 +3651,7 @@ working settings hold the reset values of the register map, ``rate`` is
 ``RATE_NOMINAL``, no request is raised and both ready outputs are low until
 the second rising edge after the release.
 
-4.11.9 Corner cases
+4.13.9 Corner cases
 ~~~~~~~~~~~~~~~~~~~
 
 The following table lists how the servo handles corner cases, as section 8
@@ -3310,7 +3681,7 @@ Step wait                                Samples wait in the reference capture
                                          until the acknowledge
 ======================================== ==========================================
 
-4.11.10 Implementation results
+4.13.10 Implementation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The following table gives synthesis results of the unit alone for ASAP7 at
@@ -3332,7 +3703,7 @@ Setup slack, layout estimate  +69 ps
 Worst hold slack (fast)       +31 ps
 ============================= ===============
 
-4.12 RAM wrapper
+4.14 RAM wrapper
 ----------------
 
 Every array of the block is an ``mtsu_ram_1r1w``, with one write port and
@@ -3381,7 +3752,7 @@ The default build holds 214 macros (104 per port and 6 in the reference
 capture unit), and the reduced build of the layout (one port, deskew depth
 16) holds 78.
 
-4.13 Rate history
+4.15 Rate history
 -----------------
 
 ``mtsu_rate_hist`` holds the nominal time N, delays the applied rate into
@@ -3410,7 +3781,7 @@ Rate alignment
 
 The rate visible on ``rate`` in cycle c is the difference between the time
 base published in cycle c + 28 and the one published in cycle c + 27
-(section 4.8), which is R(n) for the edge n that ``tod`` shows in cycle
+(section 4.10), which is R(n) for the edge n that ``tod`` shows in cycle
 c + 27. ``rate_tb`` is therefore ``rate`` delayed by 27 registers. They
 reset to ``RATE_NOMINAL``, the reset value of the applied rate, so
 ``rate_tb`` is correct from the release of the reset on.
@@ -3487,7 +3858,7 @@ Unit test
 ~~~~~~~~~
 
 ``dv/unit/tb_rate_hist.sv`` drives the rate and a time base that starts and
-advances as section 4.8 gives, with random values in the other time-of-day
+advances as section 4.10 gives, with random values in the other time-of-day
 fields. It computes the expected set from the definitions of section 3.11,
 the window as a compare of N values and ρ in exact integer arithmetic, and
 checks ``nom``, ``rate_tb`` and every field of ``hist`` in every cycle, with
@@ -3499,373 +3870,3 @@ a change on the edge on which the oldest held entry leaves the window and on
 the edges before and after it, random bursts, and a core reset with changes
 in the table and in the multiply. It also requires that a full table, a
 valid horizon and an expired entry were seen.
-
-4.14 RS-FEC decoder, syndromes and key equation
------------------------------------------------
-
-The first half of ``mtsu_fec_dec`` turns the rows of a codeword into
-symbols, forms its syndromes and solves the key equation. It is built from
-``mtsu_fec_regroup``, ``mtsu_fec_syndrome`` and ``mtsu_fec_keyeq``, which
-hand on one result per codeword in order (section 3.12). Each takes
-``clear``, which drops everything in flight, and resets only its control
-state. The code and the symbol order are those of the interface
-specification, section 10.2.
-
-Field products use ``gf_mul`` of the package, which reduces the high bits of
-the carry-free product with a table of α^10 to α^18. A constant multiply is
-a bit matrix built at elaboration (``gf_const_matrix``), each output bit the
-XOR of the input bits that its row selects (``gf_apply``). The wide
-next-state logic (regrouped symbols, syndrome terms, cell updates, the
-evaluator, the search sums and the group lists) is written inside the enable
-of the register that takes it. Synthesis gives the same logic as from a
-separate combinational block, and Verilator skips it in cycles without
-work, so an idle decoder adds little to the simulation time of a port in
-PCS mode.
-
-Regrouping
-~~~~~~~~~~
-
-Row r holds lane bits 66r to 66r + 65 of each FEC lane and so completes the
-lane positions m with 10m + 9 ≤ 66r + 65 that earlier rows left open. These
-are the same on all four lanes, so the row gives the codeword symbols
-4 M(r − 1) to 4 M(r) − 1 with M(r) = ⌊66 (r + 1) / 10⌋: 24 symbols (six per
-lane) or 28 (seven per lane, ``out_wide``). Row 0 is narrow and row 19 wide.
-Each lane keeps the top 9 bits of its last chunk. A row's 66 bits go above
-them and the vector is shifted right by 9 − c, where c = 66r − 10 M(r − 1)
-(0 to 8) is the number of bits carried, so symbol j of the lane lies at bits
-10j to 10j + 9. ``out_sym[4j + x]`` is symbol j of lane x. The pattern comes
-from a table of the 20 rows indexed by ``in_row.row``, so a row 0 restarts
-it. The unit is used again on the read side of the codeword buffer. A clear
-zeroes the carried bits, and a row in the cycle of a clear is dropped.
-
-Syndromes
-~~~~~~~~~
-
-S_j = r(α^j) for j = 0 to 13 is formed by one Horner step per row,
-S_j ← S_j α^(jn) + D_j, where n is 24 or 28 and
-D_j = Σ_k sym_k α^(j(n − 1 − k)). Every constant multiply is a matrix of
-XORs built at elaboration from the powers of α. The data term takes two
-stages. The first forms each half of it, over symbol places 0 to 13 and 14
-to 27, with the weights α^(j(27 − k)) of a wide row. The second adds the
-halves and, for a narrow row, whose places 24 to 27 are zero, multiplies the
-sum by α^(−4j). The syndrome registers then take the multiply by
-α^(24j) or α^(28j), an XOR and, on row 0, a restart, so the loop holds one
-constant multiply. ``syn.zero`` is registered from the last step together
-with the syndromes. A last row is taken only when the codeword's row 0 was
-taken since the last clear, so a codeword cut by a clear gives no syndromes.
-Rows may come back to back across codewords, one codeword every 20 cycles.
-
-Key equation
-~~~~~~~~~~~~
-
-The solver is the reformulated inversionless Berlekamp-Massey array (riBM)
-of Sarwate and Shanbhag, with 3t + 1 = 22 cells. Cell i holds δ_i and θ_i,
-and each iteration takes one cycle: δ_i ← γ δ_(i+1) + δ_0 θ_i, and when
-δ_0 ≠ 0 and k ≥ 0 also θ_i ← δ_(i+1), γ ← δ_0 and k ← −k − 1, otherwise
-k ← k + 1. The syndromes load δ_i = θ_i = S_i for i < 14, δ_21 = θ_21 = 1,
-γ = 1 and k = 0. The cell path is a variable multiply and an XOR, since
-δ_0 θ_i and γ δ_(i+1) are formed side by side, and no division is needed.
-After 14 iterations δ_7 to δ_14 hold Λ with a nonzero scale, and
-k = 14 − 2L, so ``fail`` is the sign of k. While L ≤ 7, Λ_0 is the product
-of γ over the 14 iterations, which is never zero. The cells' δ_0 to δ_6 then
-hold the high-order evaluator of riBM, which belongs with another form of
-the error value, so Ω is formed apart, in the cycle after the iterations:
-Ω_i = Σ_(j ≤ i) S_(i−j) Λ_j for i = 0 to 6, 28 variable multiplies into XOR
-trees, from S_0 to S_6 held since the load. This Ω is S(x) Λ(x) mod x^7 with
-the scale of Λ, and with the first root α^0 the error value at a root X^(−1)
-is Ω(X^(−1)) / Λ_odd(X^(−1)). For a clean codeword every δ_0 is zero, the 1
-of δ_21 shifts down to δ_7, and Λ = 1, Ω = 0.
-
-The array holds one codeword. New syndromes may load it 15 cycles after the
-previous ones, and the syndrome unit gives them at most once in 20 cycles.
-
-Latency
-~~~~~~~
-
-============================================ ==============================
-From and to                                  Cycles
-============================================ ==============================
-Row in (``in_valid``) to regrouped row       1
-Regrouped last row to ``syn_valid``          3
-``syn_valid`` to ``key_valid``               16 (load, 14 iterations, Ω)
-Row 19 in to ``key_valid``                   20
-Shortest spacing of ``syn_valid`` accepted   15
-============================================ ==============================
-
-Assertions
-~~~~~~~~~~
-
-The regrouping asserts rows in order within a codeword, row numbers below 20
-and zeros in places 24 to 27 of a narrow row. The syndrome unit asserts one
-output per codeword taken whole, three cycles after its last row, with 20
-rows taken and ``zero`` matching the syndromes. The solver asserts that
-syndromes never arrive while it iterates, one key per syndrome set at a
-latency of 16 cycles, and that a clean codeword gives a constant nonzero Λ,
-Ω = 0 and no ``fail``.
-
-Implementation results
-~~~~~~~~~~~~~~~~~~~~~~
-
-The following table gives synthesis results of each unit alone for ASAP7 at
-the slow corner and a 1.739 ns clock, with ideal clocks, from
-``tools/synth.sh`` on the three units. The worst setup paths of all three
-start at input ports, which the constraints give half a cycle: the row
-number that selects the shift of every lane, the data term of the first
-half, and ``syn_valid``, which starts the load of the 440 cell registers. In
-the decoder the syndrome registers drive the solver directly.
-
-============================= ========== ========== ==========
-Quantity                      Regroup    Syndromes  Key eq.
-============================= ========== ========== ==========
-Cells                         1,558      7,675      13,717
-Registers                     323        571        676
-Area                          228 µm²    1,148 µm²  1,708 µm²
-Worst setup slack             +105 ps    +183 ps    +141 ps
-Register to register          +776 ps    +270 ps    +378 ps
-Setup slack, layout estimate  +124 ps    +113 ps    +100 ps
-Worst hold slack (fast)       +40 ps     +34 ps     +32 ps
-============================= ========== ========== ==========
-
-Unit test
-~~~~~~~~~
-
-``dv/unit/tb_fec_front.sv`` chains the three units. It has its own field
-arithmetic from log and antilog tables, builds g(x) and encodes random
-messages, all-zero and all-one messages by division of m(x) x^14 by g(x),
-and adds 0 to 14 random symbol errors, errors in symbols 0 and 527, and
-errors c x^m ∏_(j<d) (x − α^j) for d = 7 to 13, whose locators are longer
-than 7. It cuts the codewords into lanes and rows as section 10.2 gives,
-with random values in every other field of the row. It checks every
-regrouped row (range, flags, symbols and zero places), the syndromes against
-a direct evaluation, ``zero`` and ``fail`` against a Berlekamp-Massey with
-inversions, Λ against that locator up to its scale, Ω against
-S(x) Λ(x) mod x^7, and for up to 7 errors that the roots of Λ among the 528
-positions are exactly the error positions and that Ω / Λ_odd gives each
-error value. Outputs are checked at their fixed latencies. Rows run back to
-back, with short and long gaps, with a row 0 in the middle of a codeword,
-with a clear at each cycle from a codeword's last row to its key, with a
-clear on row 1, 2, 3 or 4, while row 0 is in each stage of the syndrome
-unit, which must drop the codeword, and across a reset with rows in every
-unit. The row after a clear is checked with zeros in its carried bits.
-
-
-4.15 RS-FEC decoder, search, buffer and blocks
-----------------------------------------------
-
-The second half of ``mtsu_fec_dec`` finds the errors of each codeword,
-holds its rows until the result is known, corrects them and cuts the
-message into 257-bit transcoded blocks. It is built from
-``mtsu_fec_search`` with ``mtsu_fec_inverse``, and ``mtsu_fec_buffer`` with
-``mtsu_fec_cut``. The rows of the input go both to the first half and to
-the buffer, and the search passes one result per codeword, in order, to the
-buffer. Every unit takes ``clear``, which drops everything in flight, and
-resets only its control state.
-
-Error search
-~~~~~~~~~~~~
-
-Position i (0 to 527, transmission order) has the locator α^(527 − i), so
-the search evaluates Λ, Λ_odd and Ω at α^(496 + i). It takes 27 positions
-per cycle in 20 steps. On ``key_valid`` term k of each polynomial is loaded
-as its coefficient times α^(496k), and each step multiplies it by
-α^(27k), so the loop closes over one constant multiply. Position 27s + g of
-step s is the sum of the terms times α^(gk), 15 constant multiplies per
-position, with the even and odd parts of Λ kept apart. A root is a position
-below 528 where the two parts are equal. The hits, Λ_odd and Ω of a step are
-registered and then placed in a list of seven in two stages. Root counts are
-thermometer codes that saturate at eight. The first stage splits the 27
-positions into three groups of nine and packs the hits of each group into a
-local list of up to seven entries, by a chain of at most nine multiplexers.
-It also registers the count of each group and the sum of the counts of the
-groups ahead of it. The second stage adds the roots of earlier steps to
-these sums and shifts each local list to its first free slot, so the count
-of the codeword closes over one thermometer addition. The codeword's key
-fields move with each stage, so a key may load in the cycle of the previous
-codeword's last step.
-
-The codeword is clean when ``key.zero`` is set. It is uncorrectable when
-``key.fail`` is set, Λ is zero, BYPASS_CORR is set, or the root count
-differs from the degree of Λ. Otherwise each root is corrected. The list is
-then copied out, and its seven entries pass one per cycle through
-``mtsu_fec_inverse``, which forms Λ_odd^1022 in four stages of squarings
-and one variable multiply each, and a last multiply by Ω gives the error
-value. The result holds seven ``fec_fix_t`` entries, a valid bit for each
-and the verdict. An uncorrectable or clean codeword has no valid entry.
-BYPASS_CORR is sampled with the key.
-
-Codeword buffer
-~~~~~~~~~~~~~~~
-
-Rows are written, one cycle after they arrive, to a ring of 128 rows in an
-``mtsu_ram_1r1w``. An entry holds the four 66-bit chunks and eight even
-parity bits, each over 33 bits. Row r of a codeword is written at the
-codeword's first entry plus r, and the codeword is committed by its last
-row. A row 0 restarts the open codeword in place, and a row that is not the
-next one of the open codeword is dropped, as are rows after a clear until a
-row 0. A codeword cut off in this way leaves nothing in the ring, and the
-syndrome unit gives it no syndromes. Row 0 of a codeword also opens one of
-eight records in flops. A record holds the marker group flag, the tag,
-physical lane, ring depth and deskew parity mark of the four chunks of row
-0, and later the verdict and corrections from the search, with BYPASS_IND
-sampled at that time. The search results arrive in codeword order, so the
-record to fill is the next one in turn.
-
-The read side reads the rows of the oldest record once it has its verdict,
-one per cycle, and frees each ring entry as it is read. Read data pass a
-second ``mtsu_fec_regroup`` and the corrections are added to the symbols.
-The place of each correction in the row is found a stage ahead from a table
-of the first symbol of each row, so the correction stage is an AND-OR of
-seven values per symbol.
-
-Blocks
-~~~~~~
-
-``mtsu_fec_cut`` shifts each corrected row into a window of three rows of
-28 symbols, where a narrow row fills the lower 240 bits. Row r ends at
-codeword bit 40 ⌊66 (r + 1) / 10⌋, so block j is complete with row j + 1
-at the latest and starts no earlier than row j − 1. Each step therefore
-emits at most one block at a fixed place in the window: block 0 with row 1,
-block r − 1 with row r, and block 19 of the previous codeword with the next
-row 0. When no next codeword is ready, the read side sends a flush step
-without a row for block 19. A block takes one stretch of bits from each
-row of the window that holds part of it. The shifts and masks of the
-stretches of all 20 cases are built at elaboration, so the cut is a 20-way
-AND-OR of shifted windows. Blocks 0 to 4 of a marker codeword are dropped,
-and block 5 leaves with ``am`` set. A codeword takes 20 steps, and a flush
-only fills an idle cycle.
-
-Blocks are written to a store of 32 blocks in an ``mtsu_ram_1r1w``, each
-with its codeword's tags and marks, and leave through a three-entry output
-FIFO. A codeword's blocks leave the store only after its row 19 has passed
-the parity check, so a parity error in any row marks every block of the
-codeword. A row is read only while the store has room for every block of
-the steps in flight, so the store never overflows and backpressure is taken
-up by the ring. ``mrk`` is held in a four-entry FIFO filled when block 5 of
-a marker codeword is cut. ``mrk_valid`` is high while that block is offered
-(``out_valid`` with ``am``), and ``mrk`` is taken with the block's
-transfer, so no path runs from ``out_ready`` to an output.
-
-The following table gives the marks of each block.
-
-=============== ====================================================
-Field           Set when
-=============== ====================================================
-``err``         The codeword is uncorrectable and BYPASS_IND is clear,
-                or a row of the codeword failed the buffer parity check
-``bad``         The codeword is uncorrectable, a row failed the buffer
-                parity check, or the row 0 chunk of FEC lane 0 carried
-                a deskew parity mark
-``tag``         Row 0 chunk of FEC lane 0, with ``phys`` and ``depth``
-=============== ====================================================
-
-Results and restart
-~~~~~~~~~~~~~~~~~~~
-
-``evt`` is registered from the search result, so ``done`` pulses once per
-codeword taken whole, in order, ahead of its first block. ``sym[x]`` counts
-the corrections whose position modulo 4 is x. A run counter counts
-uncorrectable codewords in order and a clean or corrected codeword ends the
-run. On the third, the run starts again and ``restart`` pulses with that
-codeword's ``done`` unless BYPASS_IND is set. The run counts while
-BYPASS_IND is set as well, and a clear starts it again. ``perr`` pulses
-once for each codeword with a buffer parity error, when its row 19 is
-checked.
-
-A clear or reset drops every codeword in flight: records, ring, block store,
-output FIFO and the search and divider pipelines. A codeword cut off by a
-clear or reset gives no result and no block.
-
-Latency and storage
-~~~~~~~~~~~~~~~~~~~
-
-The following table gives the latencies with ``out_ready`` high, measured in
-the unit test with the solver of section 4.14.
-
-============================================ ==============================
-From and to                                  Cycles
-============================================ ==============================
-``key_valid`` to search result               35
-Row 19 in to search result                   55
-Row 19 in to block 0 of the codeword out     80
-Row 0 in to block 0 out                      99
-Spacing of codewords at every stage          20
-============================================ ==============================
-
-The following table gives the storage of one decoder.
-
-=========================== ============== ===================================
-Store                       Size           Built as
-=========================== ============== ===================================
-Row ring                    128 x 272      ``fakeregfile_64x64``, 2 x 5 tiles
-Block store                 32 x 300       ``fakeregfile_32x46``, 1 x 7 tiles
-Codeword records            8 x 291        flops
-Output FIFO                 3 x 299        flops
-Marker chunk FIFO           4 x 140        flops
-Cut window                  840            flops
-Search, list and divider    about 2,000    flops
-=========================== ============== ===================================
-
-The ring holds 6.4 codewords. Back to back at one row per cycle, a row
-waits about 99 cycles to be read, so the ring holds about five codewords at
-most. The unit test saw a peak of 79 rows, with output stalls of 60 cycles
-at line rate.
-
-Implementation results
-~~~~~~~~~~~~~~~~~~~~~~
-
-The following table gives synthesis results for ASAP7 at the slow corner
-and a 1.739 ns clock, with ideal clocks, from ``tools/synth.sh``. The
-buffer includes ``mtsu_fec_cut`` and its second regrouping, and its area
-includes 2,870 µm² of macros. The decoder includes the units of section
-4.14, and its worst path runs through the correction table of the buffer.
-The worst path of the search alone runs from the ``key_valid`` port to the
-step base under the port delay of the constraints. Its worst path between
-registers runs from the root count to the list, with 248 ps to spare, and in
-the decoder every path of the search has more than 240 ps to spare.
-
-============================= ========= ========= ========= ========= ==========
-Quantity                      Search    Inverse   Cut       Buffer    Decoder
-============================= ========= ========= ========= ========= ==========
-Cells                         16,408    712       4,787     26,205    68,338
-Registers                     2,081     74        776       5,683     9,345
-Area                          2,376 µm² 98 µm²    702 µm²   6,670 µm² 12,386 µm²
-Worst setup slack             +80 ps    +285 ps   +281 ps   +260 ps   +153 ps
-Setup slack, layout estimate  +104 ps   +172 ps   +100 ps   +120 ps   +102 ps
-Worst hold slack (fast)       +22 ps    +22 ps    +44 ps    +14 ps    +11 ps
-============================= ========= ========= ========= ========= ==========
-
-Assertions
-~~~~~~~~~~
-
-The search asserts that a key arrives only at the last step of the previous
-search, that the divider is idle when a list is ready, that the root count
-is a thermometer code, group sums that grow along the step, at most one
-list entry for each slot, at most seven corrections per codeword and none
-for an uncorrectable one. The inverse asserts its result times its input is one.
-The cut asserts rows in order, a flush only while block 19 waits and at
-most one case chosen, and checks at elaboration that the stretches of every
-case fill its block once. The
-buffer asserts rows in order within an open codeword, no overflow of the
-ring, the records, the block store, the check results, the output FIFO and
-the marker FIFO, a verdict only for a stored codeword, regrouped rows
-aligned with the read pipeline, and ``out`` stable while ``out_valid`` is
-high and ``out_ready`` low. The top asserts one ``done`` per codeword taken
-whole and ``mrk_valid`` exactly while a block with ``am`` is offered.
-
-Unit test
-~~~~~~~~~
-
-``dv/unit/tb_fec_back.sv`` is a smoke test of the whole decoder. It has its
-own field arithmetic and a systematic encoder by division of m(x) x^14 by
-g(x), checks that every codeword has zero syndromes, and adds 0 to 7 random
-symbol errors, or 8 to 20 for an uncorrectable codeword. Rows carry random
-tags and depths. Every block is checked against the encoded codeword, or the
-received one when uncorrectable, with its slot, ``am``, ``err``, ``bad`` and
-tags, and every ``evt``, ``restart``, ``perr`` and ``mrk``. It runs every
-error count back to back, marker codewords with deskew parity marks, runs
-of uncorrectable codewords, BYPASS_IND and BYPASS_CORR, a bit flipped in
-the ring in rows 0, 11 and 19, random codewords at line rate with
-``out_ready`` low in a random quarter of the cycles, and again with
-``out_ready`` low for 60 cycles in every 200, a clear and a reset in
-mid-codeword, rows without their row 0 after a clear, a codeword cut by a
-new row 0, and random codewords back to back.

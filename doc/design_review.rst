@@ -294,7 +294,7 @@ passes both in both simulators.
 5. Review of the frame check addition
 =====================================
 
-The plan of the frame check (design document, section 4.7.5) was read in
+The plan of the frame check (design document, section 4.9.5) was read in
 the same way before its RTL was written, with cases worked through its
 meeting with the writer and the committer. The following table lists the
 cases found and their fixes.

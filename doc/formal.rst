@@ -461,7 +461,7 @@ stamp at any time up to 64 cycles after its start, so this was a fault of
 the unit, not of the harness. Before the frame check, the first record
 reached the committer 7 cycles sooner and the backlog stayed below 16. The
 simulation runs did not reach it, because their frames are longer. The
-stamp FIFO now holds 32 entries (design document, section 4.7.4), and
+stamp FIFO now holds 32 entries (design document, section 4.9.4), and
 ``bmc`` passes.
 
 7. RS-FEC decoder
@@ -581,7 +581,7 @@ bound                simulation         The last block of the followed codeword
 A counted cycle for ``bound`` is one in which the followed codeword's own
 rows did not pause and the output did not stall. Stalls before the followed
 codeword entered delay it without being excluded, so the bound covers the
-latency of the design document, section 4.15 (99 cycles from row 0 to block
+latency of the design document, section 4.5 (99 cycles from row 0 to block
 0 and 19 more to block 19), and up to ``STALL_MAX`` cycles of backlog. It is
 checked in the simulation runs only (section 7.5).
 

@@ -196,7 +196,7 @@ macros, and was not laid out, because the requirements let a block past
 
 The deskew offset minimum of the stamp calculator, the marker table writes
 of the register block and the PPS expectation add of reference capture were
-restructured for 575 MHz (design document, sections 4.6.3, 4.9 and 4.10.4).
+restructured for 575 MHz (design document, sections 4.8.3, 4.11 and 4.12.4).
 Synthesis now aims at every clock less a setup margin of 100 ps and reports
 against the plain constraints, because a change of the text moves the slack
 under ideal clocks by up to about 100 ps (tool flow document, section 3.1).
@@ -224,7 +224,7 @@ Without the margin, the PPS output's step search (-39.3 ps), the partial
 products of the stamp mapping multiply (-13.0 ps), a servo adder (-6.3 ps)
 and one window check of the PPS validation (-5.9 ps) were below zero. The
 step search and the servo adder were restructured afterwards (design
-document, sections 4.8 and 4.11). The area grows with the 214 register
+document, sections 4.10 and 4.13). The area grows with the 214 register
 files, whose macro area is 48,488 um2. The crossing figures include the
 lane FIFO storage paths, now bounded like the Gray pointers.
 
@@ -254,7 +254,7 @@ Crossings, setup and hold (ps)  +1432, +31   +1414, +31   +1432, +31
 
 Neither failing path runs through the frame units. Run 1 missed on
 the carry chain of an 11 by 6 partial product of the stamp mapping multiply,
-which was then split into 11 by 3 products (design document, section 4.6.2).
+which was then split into 11 by 3 products (design document, section 4.8.2).
 Run 2 missed on the 24-bit segment of the mapped-time adder of the
 offset stage behind its operand select, which now adds in two 16-bit
 segments, as does the offset error adder beside it. The register-file macro
@@ -315,7 +315,7 @@ Run 1 missed on 181 endpoints, all in the root list of the error search of
 one port's decoder, where a thermometer chain over the 27 positions of a
 search step fed the slot selection (35 logic levels, +40 ps in the unit
 alone). The list is now formed in two stages, which pack groups of nine
-positions first (design document, section 4.15). The worst path of this
+positions first (design document, section 4.5). The worst path of this
 revision is the PPS step add of the time-of-day counter, which the change
 did not touch. The following table gives ``make synth-units`` of the units
 that the change added or touched, on the RTL before the root list was
@@ -388,7 +388,7 @@ setting applies to that unit only.
 Every layout reads the platform's own LEF and Liberty files of
 ``fakeregfile_32x46`` and ``fakeregfile_64x64``, unmodified. The RAM
 wrapper tiles deep arrays from these two and does not use
-``fakeregfile_128x64`` (design document, section 4.12), because no layout
+``fakeregfile_128x64`` (design document, section 4.14), because no layout
 that held that macro routed clean on its platform abstract.
 
 That abstract draws its 210 signal pins as 24 nm squares on M4 at the pin

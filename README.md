@@ -133,7 +133,7 @@ differs from the specification's rule.
 Each line gives an issue and its reason.
 
 - Several details of IEEE 802.3 clause 91 could not be confirmed from a public source, so the interface specification (section 10) states each as the block's own rule and the model follows it: that the transmitter transcodes the blocks as the PCS scrambled them and the receiver restores the first control block's type by descrambling the kept nibble and scrambling the removed nibble back into the history; that bits 1 to 4 of a transcoded block are the first sync-header bit of each block (1 for a control block); the mapping of the 20 markers onto the FEC lanes and the value of the 5 pad bits (the block ignores them, the model sends zeros); the bit and symbol order of a codeword and the roots alpha^0 to alpha^13 of the generator. Only the header bit, the four block flags and the keeping of the type's first nibble were confirmed, from Intel's application note AN 846, section 5.6.5, a vendor's description rather than the standard.
-- A transcoded block whose kept nibble names no control type, or that has bit 0 clear and no control flag, decodes as error blocks by the decoder's own rules (design document, section 4.4.1), which clause 91 was not read for.
+- A transcoded block whose kept nibble names no control type, or that has bit 0 clear and no control flag, decodes as error blocks by the decoder's own rules (design document, section 4.6.1), which clause 91 was not read for.
 - No proof covers the RS-FEC decoder's ordering (every codeword out once, in order, with its own tags, within a bound); the decoder is checked by simulation and its assertions only.
 - Layout, the equivalence check of the routed netlists and the layout of each unit were not run on the RTL with RS-FEC receive, and `make synth-units` was last run before the error search's root list was split (sign-off, section 2.9). No gate-level run puts a port in RS-FEC mode.
 - `make synth` meets 575 MHz with ideal clocks (+18 ps) only because synthesis aims at the clocks less 100 ps, which absorbs most of the redraw of the gate order that any RTL change causes. Even with the margin, the first netlist with RS-FEC receive missed by 144 ps on the error search's root list, which now forms in two stages (sign-off, section 2.9), and the first two netlists with the rate history missed by 48 ps and 29 ps (section 2.8).
