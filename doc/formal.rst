@@ -5,10 +5,11 @@ Melfi-TSU Formal Proofs
 1. Method
 =========
 
-Five units are proved with SymbiYosys at small sizes: the single-clock FIFO
+Six units are proved with SymbiYosys at small sizes: the single-clock FIFO
 ``mtsu_fifo``, the register slave ``mtsu_axil_slave``, the decoder
-``mtsu_pcs_decode``, the dual-clock FIFO ``mtsu_cdc_fifo`` and the frame
-output ``mtsu_frame_out`` with its writer, committer and reader. Each unit is
+``mtsu_pcs_decode``, the dual-clock FIFO ``mtsu_cdc_fifo``, the frame
+output ``mtsu_frame_out`` with its writer, committer and reader, and the
+RS-FEC decoder ``mtsu_fec_dec`` (section 7). Each unit is
 wrapped, unchanged, by a harness in ``formal/`` that drives its inputs, keeps
 a reference state and states the properties. Under the macro ``FORMAL`` the
 inputs are free, and the reset is forced in the first cycle and free after
@@ -28,10 +29,11 @@ property is therefore written twice in its harness, once in that form for
 the prover and once as concurrent SVA for the simulator. The concurrent forms run
 with seed 1, together with the assertions at the end of each unit.
 
-``make formal`` runs every proof and then the five simulation runs. A proof
+``make formal`` runs every proof and then the six simulation runs. A proof
 passes only when SymbiYosys reports PASS, which a cover task reports only
 when every cover is reached. A failure, an unknown result, a timeout (120 s
-per proof, 480 s for each frame output task) or a tool that cannot run fails
+per proof, 480 s for each frame output task and 600 s for each RS-FEC
+decoder task) or a tool that cannot run fails
 the target. Logs and a summary are written to ``build/formal``.
 
 2. Proofs
@@ -40,7 +42,8 @@ the target. Logs and a summary are written to ``build/formal``.
 The following table lists the proofs. The first five are unbounded. The PDR
 engine of ABC finds an inductive invariant, and the k-induction of the
 dual-clock FIFO closes at depth 16. The frame output proofs are bounded
-(section 5). Task ``bmc`` covers every input sequence of up to 23 cycles
+(section 5), and so are the RS-FEC decoder proofs (section 7). Task
+``bmc`` covers every input sequence of up to 23 cycles
 from reset. Task ``drain`` runs to 24 cycles with decoder words in the first
 8 cycles only, and task ``reach`` shows that its covers are met within those
 24 cycles. Task ``bmc`` found an overflow of the stamp FIFO, which was
@@ -61,6 +64,12 @@ mtsu_frame_out.sby, drain mtsu_frame_out  as bmc, words in steps 0 to 7     abc 
                                                                             cycles
 mtsu_frame_out.sby, reach mtsu_frame_out  as drain                          smtbmc boolector,
                                                                             cover, 24 cycles
+mtsu_fec_dec.sby, timing  mtsu_fec_dec    as built                          abc bmc3, 90
+                                                                            cycles
+mtsu_fec_dec.sby, write   mtsu_fec_dec    syndrome, solver and search cut   abc bmc3, 42
+                                                                            cycles
+mtsu_fec_dec.sby, order   mtsu_fec_dec    as write, reset in step 0 only    abc bmc3, 52
+                                                                            cycles
 ========================= =============== ================================= ==================
 
 3. Properties
