@@ -539,7 +539,11 @@ module mtsu_stamp
   /* verilator lint_on TICKCOUNT */
   a_mode_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) |-> fec_mode_q == $past(fec_mode) && restart_q == $past(restart));
+    $past(rst_n) |-> fec_mode_q == $past(fec_mode));
+
+  // The port holds its restart low in reset, so no clear may follow a reset.
+  a_restart_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_q == $past(restart));
   a_offsets_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> !offsets_valid && offset == '0);
   a_marker_queue_room :
