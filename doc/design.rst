@@ -1607,6 +1607,12 @@ Setup slack, layout estimate  +104 ps   +172 ps   +100 ps   +120 ps   +102 ps
 Worst hold slack (fast)       +22 ps    +22 ps    +44 ps    +14 ps    +11 ps
 ============================= ========= ========= ========= ========= ==========
 
+The table was measured before the field arithmetic moved into the register
+enables. ``make synth-units`` of the decoder after that change gives 66,631
+cells, 9,345 registers, 12,157 µm² and +35 ps of setup slack, on a path
+from the ``row`` port into the regrouping registers under the port delay of
+the constraints, and +11 ps of hold slack.
+
 Assertions
 ~~~~~~~~~~
 

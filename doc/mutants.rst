@@ -248,6 +248,41 @@ is dropped by the chunk gearbox, which is held clear until the lane's mode
 is applied again after the lane reset. m54 is equivalent and waived
 (section 3). The table now holds 59 rows.
 
+2.5 Restart and field arithmetic draw
+-------------------------------------
+
+The change that gave every unit of a port one restart, counted error blocks
+one per block and formed the constant field multiplies as bit matrices
+removed the lines of six rows: m13 and m48 (marker lock's own interval
+change detector), m49 (the stamp calculator's registered mode), m51 (the
+descrambler's mode change detector), and m58 and m59 (the error search's
+and the block cut's selection loops). Those rows left the table. A sixth
+draw then added 10 rows (m63 to m72), five control and five datapath, with
+``draw.py --add --since 6e0bfc8 --count 5``, which limits the draw to the
+lines added or changed since the revision with RS-FEC receive. The three
+front end rows (m63, m69 and m72) name ``lane_rx_fec``, because the restart
+epoch and the marker search run only in its cases. The following table
+gives the counts of the rows' runs in ``make mutants``.
+
+============== ======= ======== ======== ====== ======== ======
+Unit test      Control Datapath Mutants  Killed Survived Waived
+============== ======= ======== ======== ====== ======== ======
+lane_rx_fec    1       2        3        3      0        0
+fec_dec        1       3        4        4      0        0
+stamp          1       0        1        1      0        0
+pcs_decode     1       0        1        1      0        0
+marker_lock    1       0        1        1      0        0
+Total          5       5        10       10     0        0
+============== ======= ======== ======== ====== ======== ======
+
+The first run left one survivor, m65, which resets the stamp calculator's
+registered copy of the port's restart to one. The clear that it adds in the
+first cycle after a reset meets offsets that the reset has already cleared.
+The assertion ``a_restart_copy`` now checks the copy against the port's
+restart in every cycle out of reset, the first included, because the port
+holds its restart low in reset, and it kills the mutant. The table now holds
+63 rows.
+
 3. Survivors
 ============
 

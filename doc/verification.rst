@@ -1416,4 +1416,28 @@ The test stage of the eight-core run of eda7830 took 2,397 s for builds,
 was not made on that revision. In an earlier run of it, the RS-FEC
 hardware's idle logic had made the Verilator run of ``servo_convergence``
 about three times slower, past the runner's limit of 2,400 s, so the
-one-port servo rows now run on a build without it (``FEC=0``).
+one-port servo rows ran on a build without it for a while. The decoder's
+constant field multiplies are now bit matrices formed at elaboration, and
+its wide next-state logic sits inside the enables of the registers that take
+it, so the idle hardware costs about 15 % of the Verilator time of those
+rows, and every servo row runs on the default build again. One
+``end_to_end`` row (2 ports, seed 306) keeps the build without the RS-FEC
+hardware.
+
+The following table gives the time of some rows before and after that
+change, in seconds of CPU time, as measured with three runs side by side on
+a loaded machine. Before the change the one-port servo rows ran without the
+RS-FEC hardware and the other rows with it.
+
+============================== =============== =============== =============== ===============
+Row                            Verilator,      Verilator,      Simulator,      Simulator,
+                               before          after           before          after
+============================== =============== =============== =============== ===============
+servo_convergence              467             509             115             105
+servo_step_after_lock          178             216             59              71
+servo_holdover                 117             129             44              53
+servo_interval                 95              117             30              40
+servo_step_traffic (2 ports)   251             129             27              33
+end_to_end (2 ports)           114             64              22              21
+end_to_end (4 ports)           307             173             43              46
+============================== =============== =============== =============== ===============

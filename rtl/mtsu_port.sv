@@ -407,9 +407,11 @@ module mtsu_port
   assert property (@(posedge clk) disable iff (!rst_n) mode_q |-> interval_q[1:0] == 2'b00);
 
   for (genvar l = 0; l < LANES; l++) begin : g_mode_check
+    // A lane reset clears the lane's view at once, ahead of the count.
     a_lane_mode_seen :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !restart_q && int'(settle_q[l]) >= MODE_SEEN_CYCLES |-> fec_mode_seen[l] == mode_q);
+      !restart_q && lane_rst_n[l] && int'(settle_q[l]) >= MODE_SEEN_CYCLES |->
+        fec_mode_seen[l] == mode_q);
 
     // A block in the restart cycle was formed in the old mode.
     a_lane_mode :

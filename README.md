@@ -134,16 +134,17 @@ Each line gives an issue and its reason.
 
 - Several details of IEEE 802.3 clause 91 could not be confirmed from a public source, so the interface specification (section 10) states each as the block's own rule and the model follows it: that the transmitter transcodes the blocks as the PCS scrambled them and the receiver restores the first control block's type by descrambling the kept nibble and scrambling the removed nibble back into the history; that bits 1 to 4 of a transcoded block are the first sync-header bit of each block (1 for a control block); the mapping of the 20 markers onto the FEC lanes and the value of the 5 pad bits (the block ignores them, the model sends zeros); the bit and symbol order of a codeword and the roots alpha^0 to alpha^13 of the generator. Only the header bit, the four block flags and the keeping of the type's first nibble were confirmed, from Intel's application note AN 846, section 5.6.5, a vendor's description rather than the standard.
 - A transcoded block whose kept nibble names no control type, or that has bit 0 clear and no control flag, decodes as error blocks by the decoder's own rules (design document, section 4.6.1), which clause 91 was not read for.
-- No proof covers the RS-FEC decoder's ordering (every codeword out once, in order, with its own tags, within a bound); the decoder is checked by simulation and its assertions only.
+- The RS-FEC decoder's proofs are bounded (90, 42 and 52 cycles) and reach only the first codeword after a reset or a clear, so that every codeword leaves whole, once and in order, the latency bound (143 cycles, stalls excluded) and the room of the row ring are shown by the simulation runs of the proof harness only. An unbounded proof was tried and did not close (formal proofs, section 7). The specification gives no limit on how long the descrambler may hold the decoder's output, and the harness takes its own (a stall debt of 24 rows; the ring overflows past 56).
 - Layout, the equivalence check of the routed netlists and the layout of each unit were not run on the RTL with RS-FEC receive, and `make synth-units` was last run before the error search's root list was split (sign-off, section 2.9). No gate-level run puts a port in RS-FEC mode.
 - `make synth` meets 575 MHz with ideal clocks (+18 ps) only because synthesis aims at the clocks less 100 ps, which absorbs most of the redraw of the gate order that any RTL change causes. Even with the margin, the first netlist with RS-FEC receive missed by 144 ps on the error search's root list, which now forms in two stages (sign-off, section 2.9), and the first two netlists with the rate history missed by 48 ps and 29 ps (section 2.8).
 - The lane front end's marker search takes 8,770 cells per lane against the plan's budget of about 8,000, and the front end grew from 8,436 to 20,092 cells per lane (`make synth-units`).
-- The RS-FEC decoder holds a codeword's first row 99 cycles before its first block leaves, against about 75 in the plan, because it releases a codeword only after all 20 of its rows have passed the parity check. The row-0 chunk records of the codewords in flight are held in flops without parity.
+- The RS-FEC decoder holds a codeword's first row 99 cycles before its first block leaves, against about 75 in the plan, because it releases a codeword only after all 20 of its rows have passed the parity check. The row-0 chunk records of the codewords in flight (tags, lanes and depths of up to eight codewords per port) are held in flops without parity, as start records and the stamp pipeline are in both modes, so an upset there can give a wrong stamp marked valid (interface specification, section 10.6).
+- The rewrite of the RS-FEC decoder's field arithmetic for simulation speed was proved equal to the earlier RTL for the regrouping, syndrome, solver, search, inverse and block cut units. The proof of the lane front end's marker search stopped at 1,200 s, and the codeword buffer and the decoder's top level, which the proof tool could not read with their RAM models, were not proved. These rest on their unit and top-level tests.
 - Marker table entries 0 to 3 must differ in M0 and M1, because the lane front end picks the entry at the 16-bit prefix. The standard marker values do.
-- In RS-FEC mode a change of MARKER_INTERVAL while the port is aligned is neither handled nor tested, and a value that is not a multiple of 4 is not refused.
+- A port restarted by a change of MARKER_INTERVAL realigns on the link's first complete marker round in the new setting, so a write that lands just after a marker has passed every lane takes up to 1.97 intervals to valid stamps (a probe at 512 and 2,048 blocks), close to the limit of two. The interval tests place each write 1.5 to 2.5 us before a marker of the link.
 - Marker lock's restart request to the front end also pulses when a candidate marker misses its confirmation one interval later, so that a front end locked on a false or slipped marker searches again.
 - `fec_parity_tag` and `fec_parity_marker` check PERR_CNT within a bound (the lead of the flipped chunk's lane, less 5 or plus 10 chunks), not exactly, as `parity_deskew` does in PCS mode.
-- At the top level the RS-FEC model sends only idle, start, terminate and error control blocks, so a control type other than these as the first control block of a transcoded block is checked by the decoder's unit test (`pcs_decode_fec`) only. `fec_lane_slip` runs one seed (a 3-bit slip of the earliest lane), and the marker mismatch counters are checked as a sum over all lanes.
+- `fec_lane_slip` runs one seed (a 3-bit slip of the earliest lane), and the marker mismatch counters are checked as a sum over all lanes.
 - With BYPASS_IND set, `fec_uncorrectable` tolerates frames that an uncorrectable codeword cuts short and does not check them one by one.
 - The two-core `.ci/run` was not run on the revision with RS-FEC receive. Its CPU time (10,393 s in the test stage of the eight-core run) puts it at about 90 minutes, at the limit of its target, against 66 minutes for release 1.0. The one-port servo rows run on a build without the RS-FEC hardware, whose idle logic had tripled their Verilator time.
 - The equivalence check of the whole default build was undecided after 1,500 s, on an earlier revision, and was not run again. The reduced build and the units are checked instead.
