@@ -16,7 +16,7 @@ SYNTH_REDUCED := PORTS=1,DEPTH=16
 
 # default build through the scalar-parameter wrapper
 synth:
-	bash tools/synth.sh $(SYNTH_DIR)/full $(SYNTH_SDC) $(SYNTH_LIST) \
+	SYNTH_EFFORT=high bash tools/synth.sh $(SYNTH_DIR)/full $(SYNTH_SDC) $(SYNTH_LIST) \
 	  mtsu_build:syn/mtsu_build.sv
 
 synth-reduced:

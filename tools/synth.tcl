@@ -80,8 +80,17 @@ if {$margin > 0} {
   set_clock_uncertainty -setup $margin [all_clocks]
 }
 
+# The whole default build takes high effort (SYNTH_EFFORT), which buffers
+# the fan-out of the register port's decode where medium effort left it
+# 115 ps short under ideal clocks. The units keep medium effort.
+set effort medium
+if {[info exists env(SYNTH_EFFORT)] && $env(SYNTH_EFFORT) ne ""} {
+  set effort $env(SYNTH_EFFORT)
+}
+puts "synth: effort $effort"
+
 # The inner stages guide the equivalence check and leave the netlist as it is.
-synthesize -effort medium -seed $seed -stages $out_dir/stages
+synthesize -effort $effort -seed $seed -stages $out_dir/stages
 
 if {$margin > 0} {
   unset_clock_uncertainty [all_clocks]
