@@ -322,7 +322,7 @@ that the change added or touched, on the RTL before the root list was
 split. The decoder alone then had +153 ps with the split list.
 
 ==================== ======== ========== ============= =============
-Unit                 Cells    Setup (ps) Layout       Hold (ps)
+Unit                 Cells    Setup (ps) Layout        Hold (ps)
                                          estimate (ps)
 ==================== ======== ========== ============= =============
 ``mtsu_lane_rx``     20,092   +39        +148          +31
@@ -334,6 +334,52 @@ Unit                 Cells    Setup (ps) Layout       Hold (ps)
 ``mtsu_regs``        23,036   +141       +109          +31
 ``mtsu_rate_hist``   8,842    +123       +209          +31
 ==================== ======== ========== ============= =============
+
+2.10 Synthesis with One Restart per Port
+----------------------------------------
+
+The change that gives every unit of a port the port's registered mode,
+interval and restart, counts error blocks one per block, and forms the
+decoder's constant field multiplies as bit matrices touched the lane front
+end, marker lock, deskew, the decoder, the RS-FEC decoder, the stamp
+calculator and the register block. The following table gives the two runs
+of ``make synth`` on its RTL, with the 100 ps synthesis margin. Run 1 used
+medium effort and missed under ideal clocks on nets of the register port's
+decode (the AXI4-Lite read buffer's write enable from RREADY, and the
+mailbox's sample write) with a fan-out of 30 to 116 and no buffer, and by
+15 ps on the PPS step shift. None of that RTL had changed. Run 2 used high
+effort, which ``make synth`` now takes, on the same RTL.
+
+=============================== ============ ==============
+Figure                          Run 1        Run 2
+=============================== ============ ==============
+Cells                           682,065      669,016
+Area (um2)                      159,550      159,097
+Setup, ideal clocks (ps)        -115         +10
+Setup, layout estimate (ps)     +100         +101
+Hold, fast corner (ps)          +11          +9
+Crossings, setup and hold (ps)  +1352, +31   +1357, +31
+CPU time (s)                    179          541
+=============================== ============ ==============
+
+The worst path of run 2 is the cycle count of a lane tracker. The following
+table gives ``make synth-units`` of the units that the change touched.
+
+==================== ======== ========== ============= =============
+Unit                 Cells    Setup (ps) Layout        Hold (ps)
+                                         estimate (ps)
+==================== ======== ========== ============= =============
+``mtsu_lane_rx``     20,473   +144       +117          +31
+``mtsu_marker_lock`` 2,873    +3         +100          +22
+``mtsu_deskew``      35,081   +60        +101          +28
+``mtsu_fec_dec``     66,631   +35        +114          +11
+``mtsu_pcs_decode``  8,572    +34        +128          +25
+``mtsu_stamp``       32,695   +58        +108          +22
+``mtsu_regs``        23,060   +61        +117          +31
+==================== ======== ========== ============= =============
+
+Layout, equivalence, the layout of the units and the gate-level runs were
+not run on this RTL.
 
 3. Units
 ========
@@ -494,8 +540,10 @@ Equivalence of the top level       Proven for the reduced build only.
                                    only the routed netlist of the reduced
                                    build holds them (section 4).
 Synthesis margin                   ``make synth`` meets with ideal clocks
-                                   (+12 ps) because synthesis aims at each
-                                   clock less 100 ps (sections 2.6 to 2.8).
+                                   (+10 ps) because synthesis aims at each
+                                   clock less 100 ps, and on the latest RTL
+                                   only at high effort (sections 2.6 to
+                                   2.10).
 GDS merge and KLayout DRC          The merge was run by the flow for each
                                    layout. The KLayout rule deck was not run.
 ================================== ============================================
