@@ -57,7 +57,10 @@ assertions with their checker state and, in ``mtsu_ram_1r1w``, the parity
 injection hook ``flip_bit``. Nothing in them is built for synthesis. Three
 files are excluded whole, because the simulator counts no line in them:
 ``mtsu_pkg`` (declarations and constant functions), ``mtsu_top`` (instances
-and wiring) and ``mtsu_ram_tile`` (one macro instance).
+and wiring) and ``mtsu_ram_tile`` (one macro instance). The constant
+functions of the RS-FEC units, which build the bit matrices and tables of
+their local parameters, run only at elaboration and are excluded too. Those
+of the frame check are not, which keeps its figure under 90 %.
 
 1.4 Cover points
 ----------------
@@ -92,11 +95,43 @@ list only when the whole list ran, so after a partial run the report fails.
 ==========
 
 The following table gives the figures of the coverage report over the
-Verilator runs of ``make test`` in the eight-core CI run of eda7830, which
-holds RS-FEC receive (``make coverage-report``, run again over that run's
-data once the plan listed the RS-FEC cover points and the RS-FEC decoder's
-files had a unit row). All of its 171 Verilator runs (42 unit and 129
-top-level) passed and count, and no test is a known failure.
+Verilator runs of ``make test`` in the eight-core CI run of d52373f, which
+holds one restart per port (``make coverage-report``). All of its 182
+Verilator runs (42 unit and 140 top-level) passed and count, and no test is
+a known failure. That run reported 97.1 % of lines (5,892 of 6,068) and
+97.1 % of branches (6,785 of 6,989), with the RS-FEC decoder's files at
+89.7 % and 90.2 %, because the decoder's constant functions, which run only
+at elaboration, counted as lines. The table gives the report run again over
+that run's data once those functions were excluded (section 1), which
+changes no hit.
+
+==================== ======= ======= ======= ======= ======= =======
+Unit                 Lines   Hit     %       Branch  Hit     %
+==================== ======= ======= ======= ======= ======= =======
+Lane front end         323     323   100.0     370     370   100.0
+Marker lock            179     179   100.0     205     205   100.0
+Deskew buffers         496     496   100.0     576     576   100.0
+RS-FEC decoder         779     779   100.0     910     910   100.0
+Decoder                253     253   100.0     301     301   100.0
+Lane tracker           307     303    98.7     345     340    98.6
+Stamp calculator       555     536    96.6     627     606    96.7
+Time of day            519     515    99.2     584     579    99.1
+Rate history           129     129   100.0     148     148   100.0
+Frame output           534     511    95.7     640     614    95.9
+Registers              610     601    98.5     677     665    98.2
+Shared blocks           77      64    83.1      92      78    84.8
+Top level               24      24   100.0      27      27   100.0
+Other                 1188    1179    99.2    1382    1366    98.8
+RTL total             5973    5892    98.6    6884    6785    98.6
+==================== ======= ======= ======= ======= ======= =======
+
+All 25 cover points of the test plan were hit, the control block point
+(68 bins of type and place) with a least-hit bin of 19, and the target
+passed.
+
+The following table gives the figures of the same report in the eight-core
+CI run of eda7830, which holds RS-FEC receive. All of its 171 Verilator runs
+(42 unit and 129 top-level) passed and count.
 
 ==================== ======= ======= ======= ======= ======= =======
 Unit                 Lines   Hit     %       Branch  Hit     %
@@ -118,9 +153,7 @@ Other                 1188    1179    99.2    1382    1366    98.8
 RTL total             5975    5842    97.8    6872    6717    97.7
 ==================== ======= ======= ======= ======= ======= =======
 
-All 24 cover points of the test plan were hit, the seven RS-FEC points with
-a least-hit bin of 1 to 6, and the target passed. The figures of release
-1.0 follow.
+All 24 cover points were hit then. The figures of release 1.0 follow.
 
 
 The following table gives the figures of the coverage report over the
@@ -181,4 +214,8 @@ Reference capture events     9     1
 Servo events                 5     1
 ============================ ===== =========
 
-All 17 points were hit and the target passed.
+All 17 points were hit and the target passed. On the latest revision the
+report adds eight points, given with their least-hit bins in the CI run of
+d52373f: one correction, seven corrections, an uncorrectable codeword, errors
+in a marker codeword and both mode changes at 1 to 6, a restart after three
+uncorrectable codewords at 1, and a control block at each place at 19.
