@@ -661,6 +661,10 @@ mtsu_fec_dec, write           PASS       248 s        109 s
 mtsu_fec_dec, order           PASS       118 s        73 s
 ============================= ========== ============ ============
 
+In the eight-core CI run of d52373f the three tasks passed in 132 s
+(``timing``), 131 s (``write``) and 73 s (``order``), and the whole formal
+stage, eleven proofs and six simulation runs, took 133 s.
+
 The simulation run of the harness (seed 1, 200,000 cycles, ``STALL_MAX``
 24) includes rows back to back, at the line rate and with random gaps, a
 new row 0 in mid-codeword about once in 1,000 rows, a clear about once in

@@ -1050,7 +1050,9 @@ fec_interval_round      With the link at 1,024 blocks, MARKER_INTERVAL is writte
 ======================= ================================================================ ==================================
 
 All 28 RS-FEC rows pass in both simulators on the design with the RS-FEC
-path, with equal figures in the two. The following table gives them.
+path, with equal figures in the two, and so do the RS-FEC rows of the
+interval and control block tests added after them, in the CI run of d52373f.
+The following table gives the figures of the first 28.
 
 ======================= =========================================== ==========================
 Test                    Seen                                        Target
@@ -1089,16 +1091,44 @@ fec_deskew_limit        No fault at the depth, 7 to 9 faults at the No fault, th
 ======================= =========================================== ==========================
 
 The five control type rows (fec_control_types with each mix at 1 and 2
-ports, and control_types in PCS mode) fail in both simulators on
-BLK_ERR_CNT alone, with equal figures in the two. Every frame arrives in
-order, byte for byte, with one stamp (worst valid stamp 25 ps), and
-CANCEL_CNT, FRAME_ERR_CNT and FCS_ERR_CNT equal the model's. Every kind that
-ends frames does so as the first control block of its word at each position
-in 27 or more delivered frames per row. BLK_ERR_CNT reads 1,230 to 2,468 per
-port where the model sent 1,645 to 3,521 error blocks outside frames. The
-count lies a few above the 1,226 to 2,458 words that hold those blocks, so
-the design counts decoded words where the Melfi-TSU Interface
-Specification (section 5.4) counts blocks.
+ports, and control_types in PCS mode) pass in both simulators, with equal
+figures in the two. Every frame arrives in order, byte for byte, with one
+stamp (worst valid stamp 25 ps), and BLK_ERR_CNT, CANCEL_CNT, FRAME_ERR_CNT
+and FCS_ERR_CNT equal the model's. Every kind that ends frames does so as the
+first control block of its word at each position in 27 or more delivered
+frames per row. Their first runs failed on BLK_ERR_CNT alone, which read
+1,230 to 2,468 per port where the model sent 1,645 to 3,521 error blocks
+outside frames, because the design counted decoded words holding such blocks
+where the Melfi-TSU Interface Specification (section 5.4) counts blocks. The
+design now counts up to four blocks per cycle.
+
+The interval rows pass in both simulators with equal figures. The following
+table gives the time from each MARKER_INTERVAL write to the first valid
+stamp, against two intervals at the new value. Locks read as dropped 23 to
+59 ns after each write, no port fault was counted, and the worst valid stamp
+was 23 ps. At 1,030 (port interval 1,028, link 1,024) the port stayed
+unaligned in 52 reads over 52.4 us with no valid stamp. Writes of 1,026 and
+1,027 with the port at 1,024 delivered 758 to 785 frames each, all valid and
+none with ``err``. A probe outside the list, with the write landing just after
+the marker had passed every lane, took 1.87 intervals at 512 blocks and 1.97
+intervals at 2,048.
+
+=========================== ============ ============ ============
+Row                         Write        Valid after  Limit
+=========================== ============ ============ ============
+fec_interval_change, 2 port 1,024 to 512 9.52 us      13.11 us
+                            512 to 2,048 29.16 us     52.43 us
+fec_interval_change, 1 port 1,024 to 512 9.94 us      13.11 us
+depth 128                   512 to 2,048 29.67 us     52.43 us
+interval_change, 2 port     1,024 to 512 9.96 us      13.11 us
+                            512 to 2,048 29.60 us     52.43 us
+interval_change, 1 port     1,024 to 512 10.37 us     13.11 us
+depth 128                   512 to 2,048 30.18 us     52.43 us
+fec_interval_round          1,030 to     15.52 us     26.21 us
+                            1,024
+                            1,030 to     16.33 us     26.21 us
+                            1,026
+=========================== ============ ============ ============
 
 On the design revision before the field inverse's valid pipeline was
 cleared with the search, two rows failed in both simulators on the
@@ -1397,6 +1427,9 @@ fewer tests (24 unit and 97 top-level), were each alone on the machine.
 ============ ==================== ============== =========================================
 Cores        Revision             Wall time      Outcome
 ============ ==================== ============== =========================================
+8            d52373f              26 min 51 s    passed, 364 of 364 test runs, test stage
+                                                 1,391 s (one restart per port, on
+                                                 2026-12-22)
 8            9f60b2b              22 min 47 s    passed, 252 of 252 test runs, test stage
                                                  1,206 s
 2            b2959b6              66 min 21 s    passed, 252 of 252 test runs, test stage
@@ -1408,6 +1441,11 @@ Cores        Revision             Wall time      Outcome
 2            f180efc              54 min 39 s    passed, 238 of 238 test runs that are not
                                                  known failures, test stage 3,055 s
 ============ ==================== ============== =========================================
+
+The test stage of the eight-core run of d52373f took 2,996 s of CPU time
+for builds, 4,644 s for Verilator runs and 2,826 s for simulator runs, 10,466
+s in all, against 10,393 s for eda7830 with 20 fewer runs. The two-core run
+was not made on d52373f.
 
 The test stage of the two-core run of b2959b6 took 2,017 s of CPU time for
 builds, 3,737 s for Verilator runs and 1,645 s for simulator runs.
