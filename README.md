@@ -28,7 +28,7 @@ offsets that a host PTP stack writes into a mailbox.
 | Feature | State |
 |---|---|
 | 100GBASE-R receive PCS without FEC: block lock, marker lock from a 20-entry table, deskew up to the build's depth, x^58 descrambling, 64b/66b decoding | built |
-| RS-FEC receive, RS(528,514) over GF(2^10), selected per port by register: FEC lane lock on the alignment markers at every bit offset, one deskew ring per lane, syndromes, inversionless Berlekamp-Massey, a search of all 528 positions in 20 cycles, correction in a codeword buffer, reverse 256b/257b transcoding with the descrambler's history, bypass correction and bypass indication, counters and interrupts; stamps taken from the chunk tags of each codeword, so the decoder's buffering never enters them | built |
+| RS-FEC receive, RS(528,514) over GF(2^10), selected per port by register: FEC lane lock on the alignment markers at every bit offset, one deskew ring per lane, syndromes, inversionless Berlekamp-Massey, a search of all 528 positions in 20 cycles, correction in a codeword buffer, reverse 256b/257b transcoding with the descrambler's history, bypass correction and bypass indication, counters and interrupts; one registered mode and marker interval per port, whose change restarts every unit of the port with one pulse, the interval rounded down to a multiple of 4 in RS-FEC mode; stamps taken from the chunk tags of each codeword, so the decoder's buffering never enters them | built |
 | Stamp in the lane's clock domain, mapped by a per-lane tracker onto a nominal time that counts core cycles, corrected for deskew against the earliest marker of each round, converted to the time of day with the rate of every edge | built |
 | Time of day with rate word, rate clamp, atomic steps with epochs, coherent snapshot, 1PPS output with delay-line code that keeps every tick across a step | built |
 | Rate history: the nominal time for the trackers, the applied rate aligned with the time base and the last four changes of the rate, read by the stamp calculator and the reference capture so that stamps and captured instants hold across rate changes | built |
@@ -70,18 +70,23 @@ and the layout targets run outside CI.
 
 ## Measured results
 
-Release 1.0 is revision `9f60b2b`. RS-FEC receive was added after it, and
-the rows below were measured on revision `eda7830`, which holds RS-FEC
-receive, unless the row names release 1.0: the tests, coverage, proofs and
-mutants by one `.ci/run`, and `make synth` and `make gls` on `7a70b90`,
-whose RTL differs only in one assertion outside what synthesis reads. The
-cover point report was run again over that run's data once the plan listed
-the RS-FEC points, and later commits change documents and that report's
-unit table only. Layout, the
-equivalence check of the routed netlists and the layouts of the units were
-not run on the RTL with RS-FEC receive, so those rows give release 1.0's
-figures, measured on `7054d2c`, which holds the release's RTL. This
-revision names no release, because that sign-off is not complete. Each row
+Release 1.0 is revision `9f60b2b`. RS-FEC receive was added after it
+(`eda7830`), and then one registered mode, interval and restart per port,
+error blocks counted one per block and the decoder's field arithmetic as bit
+matrices (`d52373f`). The tests, coverage, proofs and mutants were measured
+by one `.ci/run` on `d52373f`, in which every test row below passed. Its
+logs gave the figures of the totals, of stamp accuracy, throughput, lane
+fault recovery and mode changes in both modes, of servo convergence and of
+the interval and control block rows, and the other test rows keep the
+figures of `eda7830`.
+The coverage report was run again over that run's data once the RS-FEC
+units' constant functions were excluded. `make synth` and `make
+synth-units` ran on the RTL of `d52373f`. The gate-level row gives `7a70b90`,
+and layout, the equivalence check of the routed netlists and the layouts of
+the units were not run on the RTL with RS-FEC receive, so those rows give
+release 1.0's figures, measured on `7054d2c`. Later commits change documents
+and the coverage exclusions only. This revision names no release, because that sign-off is not
+complete. Each row
 names the make target that produced it. Targets are those of the
 requirements. The full tables are in `doc/verification.rst`,
 `doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst`,
@@ -105,13 +110,15 @@ requirements. The full tables are in `doc/verification.rst`,
 | Servo update grid, PPS source at k = 1 to 4 reference periods, one pulse missing, mailbox | one update per interval on the grid (interface specification, section 8.5) | 12, 6, 4 and 3 updates in 12 periods at k = 1 to 4, each one interval apart, a missing pulse moves only its own update, mailbox at 20 and 100 us as the model gives | `make test` (`servo_grid`, `servo`) |
 | PPS output across steps, rate changes up to the rate limit, REF_PERIOD and PPS_WIDTH changes, and steps in the first cycles after the core reset | every tick reached gives one pulse with its code and width as the interface specification, sections 7.1 to 7.4, states | every rise, fall and code equal to the cycle model, 0 mismatches, in each of `pps_step`, `step_after_reset`, `pps_period_change`, `pps_width_change` and `pps_rate_limit` (42 steps at the largest and the reset rate limit of both signs); rate writes land 32 edges after the write | `make test` (those tests, `rate_write_edge`) |
 | PPS capture against the true pulse instant | within 50 ps (interface specification, section 8.8) | worst 3.3 ps with an ideal converter, 4.9 ps after calibrating a converter with unequal bins | `make test` (`pps_train`, `tdc_calibration`) |
-| Tests, unit and top level, in both simulators | all pass | 344 passed, 0 failed (42 unit and 129 top-level tests, each in both simulators), no known failure | `make test` |
-| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 97.8 % of lines (5,842 of 5,975) and 97.7 % of branches (6,717 of 6,872), the RS-FEC decoder's files 93.8 % and 94.2 %; all 24 cover points hit, the 7 RS-FEC points included | `make coverage` |
-| Proofs | all proved | 8 of 8 pass (73 s as the CI stage on 8 cores): 5 unbounded (k-induction to depth 16 for the dual-clock FIFO); the frame output bounded at 23 cycles with every input free, and at 24 cycles with decoder words in the first 8, whose cover run reaches a full-buffer drop of the followed frame and the delivery of the frame behind it, with the frame check in place; its unbounded form not closed; the same properties pass in the simulator | `make formal` |
-| Mutants, one-line RTL faults | every one killed or proved equivalent | 57 killed of 59, 2 proved equivalent and waived (a reset value that is never read, and a pass-through level of the carry-save tree) | `make mutants` |
-| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | on `eda7830`, 2026-12-21: 8 cores (`taskset -c 0-7`, machine otherwise idle) passed in 25 min 7 s (test stage 1,348 s and 10,393 CPU s); 2 cores not run on this revision, about 90 min by its CPU time (release 1.0: 66 min 21 s) | `.ci/run` |
-| Whole design, default build with RS-FEC hardware, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 677,885 cells, 159,194 um2; setup +18 ps with ideal clocks (no endpoint below zero), +106 ps by the layout estimate, hold +11 ps; crossings timed and met (+1,380 ps setup, +31 ps hold); synthesized against the clocks less 100 ps of margin, reported against the plain clocks | `make synth` |
-| Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports in PCS mode | pass, every control output known from reset | both pass on the netlist with RS-FEC hardware, with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
+| Marker interval writes while aligned, both modes, links moved with the register, traffic and backpressure | valid stamps within two marker intervals of the new value, at most one stamp per frame, no valid stamp off | RS-FEC 1,024 to 512 blocks 9.52 us (limit 13.11), 512 to 2,048 29.16 us (limit 52.43); PCS 9.96 and 29.60 us; at 1,030 (port 1,028, link 1,024) never aligned and no valid stamp, back at 1,024 in 15.52 us (limit 26.21); worst valid 23 ps | `make test` (`fec_interval_change`, `fec_interval_round`, `interval_change`) |
+| Every control block type, ordered sets and undecoded types, at every place of a transcoded block, RS-FEC and PCS mode | frames byte for byte with their stamps, counters equal to the model | every frame byte for byte with one stamp, worst valid 25 ps; BLK_ERR_CNT, CANCEL_CNT, FRAME_ERR_CNT and FCS_ERR_CNT equal to the model; all 68 type and place bins hit | `make test` (`fec_control_types`, `control_types`) |
+| Tests, unit and top level, in both simulators | all pass | 364 passed, 0 failed (42 unit and 140 top-level tests, each in both simulators), no known failure | `make test` |
+| Line and branch coverage of the RTL, passing runs | 90 % lines and branches, every cover point of the test plan | 98.6 % of lines (5,892 of 5,973) and 98.6 % of branches (6,785 of 6,884), the RS-FEC decoder's files 100 %; 97.1 % and 97.1 % as the CI run reported them, before the RS-FEC units' constant functions were excluded; all 25 cover points hit | `make coverage` |
+| Proofs | all proved | 11 of 11 pass (133 s as the CI stage on 8 cores): the RS-FEC decoder's order, tags, clear and buffer room bounded at 90, 42 and 52 cycles (132, 131 and 73 s), which reach only the first codeword after a reset or clear; 5 unbounded (k-induction to depth 16 for the dual-clock FIFO); the frame output bounded at 23 cycles with every input free, and at 24 cycles with decoder words in the first 8, whose cover run reaches a full-buffer drop of the followed frame and the delivery of the frame behind it, with the frame check in place; its unbounded form not closed; the same properties pass in the simulator | `make formal` |
+| Mutants, one-line RTL faults | every one killed or proved equivalent | 61 killed of 63, 2 proved equivalent and waived (a reset value that is never read, and a pass-through level of the carry-save tree) | `make mutants` |
+| CI time, clean clone, empty HOME | about 30 min on 8 cores, under 90 min on 2 | on `d52373f`, 2026-12-22: 8 cores (`taskset -c 0-7`, machine otherwise idle) passed in 26 min 51 s (test stage 1,391 s and 10,466 CPU s); 2 cores not run on this revision, about 90 min by its CPU time (release 1.0: 66 min 21 s) | `.ci/run` |
+| Whole design, default build with RS-FEC hardware, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 669,016 cells, 159,097 um2; setup +10 ps with ideal clocks (no endpoint below zero), +101 ps by the layout estimate, hold +9 ps; crossings timed and met (+1,357 ps setup, +31 ps hold); synthesized at high effort against the clocks less 100 ps of margin, reported against the plain clocks; medium effort missed by 115 ps | `make synth` |
+| Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports in PCS mode | pass, every control output known from reset | on `7a70b90`: both pass on the netlist with RS-FEC hardware, with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
 | Release 1.0: layout of the reduced build (1 port, deskew depth 16), ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 281,292 of 281,292 nets routed, 0 violations, WC setup +237 ps and hold +31 ps, BC setup +538 ps and hold +10 ps, 78 register-file macros | `make pnr` |
 | Release 1.0: layout of every unit alone, the rate history unit included, same settings | as above | 14 of 14 units routed with 0 violations and no negative slack at WC and BC; worst WC setup +176 ps (register block), worst hold +6 ps (reference capture and frame output at BC) | `make pnr` |
 | Release 1.0: equivalence of the routed netlists | proved | reduced build (151 s) and all 14 units equivalent to their RTL | `make pnr` |
@@ -135,9 +142,9 @@ Each line gives an issue and its reason.
 - Several details of IEEE 802.3 clause 91 could not be confirmed from a public source, so the interface specification (section 10) states each as the block's own rule and the model follows it: that the transmitter transcodes the blocks as the PCS scrambled them and the receiver restores the first control block's type by descrambling the kept nibble and scrambling the removed nibble back into the history; that bits 1 to 4 of a transcoded block are the first sync-header bit of each block (1 for a control block); the mapping of the 20 markers onto the FEC lanes and the value of the 5 pad bits (the block ignores them, the model sends zeros); the bit and symbol order of a codeword and the roots alpha^0 to alpha^13 of the generator. Only the header bit, the four block flags and the keeping of the type's first nibble were confirmed, from Intel's application note AN 846, section 5.6.5, a vendor's description rather than the standard.
 - A transcoded block whose kept nibble names no control type, or that has bit 0 clear and no control flag, decodes as error blocks by the decoder's own rules (design document, section 4.6.1), which clause 91 was not read for.
 - The RS-FEC decoder's proofs are bounded (90, 42 and 52 cycles) and reach only the first codeword after a reset or a clear, so that every codeword leaves whole, once and in order, the latency bound (143 cycles, stalls excluded) and the room of the row ring are shown by the simulation runs of the proof harness only. An unbounded proof was tried and did not close (formal proofs, section 7). The specification gives no limit on how long the descrambler may hold the decoder's output, and the harness takes its own (a stall debt of 24 rows; the ring overflows past 56).
-- Layout, the equivalence check of the routed netlists and the layout of each unit were not run on the RTL with RS-FEC receive, and `make synth-units` was last run before the error search's root list was split (sign-off, section 2.9). No gate-level run puts a port in RS-FEC mode.
-- `make synth` meets 575 MHz with ideal clocks (+18 ps) only because synthesis aims at the clocks less 100 ps, which absorbs most of the redraw of the gate order that any RTL change causes. Even with the margin, the first netlist with RS-FEC receive missed by 144 ps on the error search's root list, which now forms in two stages (sign-off, section 2.9), and the first two netlists with the rate history missed by 48 ps and 29 ps (section 2.8).
-- The lane front end's marker search takes 8,770 cells per lane against the plan's budget of about 8,000, and the front end grew from 8,436 to 20,092 cells per lane (`make synth-units`).
+- Layout, the equivalence check of the routed netlists and the layout of each unit were not run on the RTL with RS-FEC receive, and `make gls` was not run on the RTL with one restart per port. No gate-level run puts a port in RS-FEC mode.
+- `make synth` meets 575 MHz with ideal clocks (+10 ps) only because synthesis aims at the clocks less 100 ps, which absorbs most of the redraw of the gate order that any RTL change causes, and, on the RTL with one restart per port, only at high effort. At medium effort that RTL missed by 115 ps on unbuffered fan-out of the register port's decode, whose RTL had not changed (sign-off, section 2.10). Even with the margin, the first netlist with RS-FEC receive missed by 144 ps on the error search's root list, which now forms in two stages (sign-off, section 2.9), and the first two netlists with the rate history missed by 48 ps and 29 ps (section 2.8).
+- The lane front end's marker search took 8,770 cells per lane against the plan's budget of about 8,000 when it was last measured alone, before its compares became 64-bit vectors, and the front end grew from 8,436 to 20,473 cells per lane (`make synth-units`).
 - The RS-FEC decoder holds a codeword's first row 99 cycles before its first block leaves, against about 75 in the plan, because it releases a codeword only after all 20 of its rows have passed the parity check. The row-0 chunk records of the codewords in flight (tags, lanes and depths of up to eight codewords per port) are held in flops without parity, as start records and the stamp pipeline are in both modes, so an upset there can give a wrong stamp marked valid (interface specification, section 10.6).
 - The rewrite of the RS-FEC decoder's field arithmetic for simulation speed was proved equal to the earlier RTL for the regrouping, syndrome, solver, search, inverse and block cut units. The proof of the lane front end's marker search stopped at 1,200 s, and the codeword buffer and the decoder's top level, which the proof tool could not read with their RAM models, were not proved. These rest on their unit and top-level tests.
 - Marker table entries 0 to 3 must differ in M0 and M1, because the lane front end picks the entry at the 16-bit prefix. The standard marker values do.
@@ -146,7 +153,7 @@ Each line gives an issue and its reason.
 - `fec_parity_tag` and `fec_parity_marker` check PERR_CNT within a bound (the lead of the flipped chunk's lane, less 5 or plus 10 chunks), not exactly, as `parity_deskew` does in PCS mode.
 - `fec_lane_slip` runs one seed (a 3-bit slip of the earliest lane), and the marker mismatch counters are checked as a sum over all lanes.
 - With BYPASS_IND set, `fec_uncorrectable` tolerates frames that an uncorrectable codeword cuts short and does not check them one by one.
-- The two-core `.ci/run` was not run on the revision with RS-FEC receive. Its CPU time (10,393 s in the test stage of the eight-core run) puts it at about 90 minutes, at the limit of its target, against 66 minutes for release 1.0. The one-port servo rows run on a build without the RS-FEC hardware, whose idle logic had tripled their Verilator time.
+- The two-core `.ci/run` was not run on the revisions with RS-FEC receive. Its CPU time (10,466 s in the test stage of the eight-core run of `d52373f`) puts it at about 90 minutes, at the limit of its target, against 66 minutes for release 1.0. The servo rows run on the default build again, because the idle RS-FEC hardware now adds about 15 % to their Verilator time, where it had tripled it.
 - The equivalence check of the whole default build was undecided after 1,500 s, on an earlier revision, and was not run again. The reduced build and the units are checked instead.
 - `fakeregfile_128x64` is not used, because its platform abstract puts the supply rails 24 nm from the signal pins and no layout that held it routed clean (287 violations at best). Arrays deeper than 64 words take 64x64 tiles instead, which doubles the macro count of the reduced build (78 against 38). A real macro's abstract must be checked for the same fault.
 - The frame output proof is bounded, after two attempts at an unbounded one: at 23 cycles from reset with every input free, and at 24 cycles with decoder words in the first 8 cycles only, because every input free to 24 cycles took 363 s of solver time under load. k-induction fails its step from an unreachable state, because the content of the frame stores (write queue, buffer, end records, descriptors, output FIFO) has no invariants yet, and the prover reads no word of a memory (formal proofs, section 5). The proof cuts the CRC result to a free input, so the CRC itself is checked by simulation only.
