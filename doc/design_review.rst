@@ -505,4 +505,6 @@ their fixes and the runs that cover them.
        state inside their register enables. The servo rows run on the
        default build again.
      - the servo rows of the test list, ``fec_dec`` and ``fec_back``
-       rows, the equivalence runs of the changed decoder modules
+       rows, equivalence proofs of the earlier and the new RTL for six of
+       the nine changed modules (the regrouping, syndromes, solver, search,
+       inverse and block cut)
