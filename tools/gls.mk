@@ -8,7 +8,7 @@ GLS_CELLS   := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*R
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_MODEL   := dv/model/mtsu_model.c dv/model/mtsu_model_ref.c dv/model/mtsu_model_servo.c \
                dv/model/mtsu_model_fcs.c dv/model/mtsu_model_fec.c dv/model/mtsu_model_rs.c
-GLS_TESTS   := throughput:6 end_to_end:3
+GLS_TESTS   := throughput:6 end_to_end:3 fec_throughput:206 fec_end_to_end:203
 GLS_THREADS := 1
 
 # Four states from unknown flops: neither -initreg nor --x-initial is given,
