@@ -123,7 +123,26 @@ throughput   6    RS-FEC   pass   7,026 and 7,024       yes             43,243  
 end_to_end   3    RS-FEC   pass   1,237 and 1,234       yes             63,368         252 s
 ============ ==== ======== ====== ===================== =============== ============== ========
 
-No gate-level run puts a port in RS-FEC mode.
+No gate-level run on those two netlists puts a port in RS-FEC mode.
+
+``make gls`` now also runs ``fec_throughput`` (seed 206) and
+``fec_end_to_end`` (seed 203), which put both ports in RS-FEC mode. The
+following table gives the four runs on the netlist of ``make synth`` of the
+revision with one restart per port (d52373f, 669,016 cells, high effort),
+two at a time.
+
+============== ==== ====== ===================== =============== ============== ========
+Test           Seed Result Frames, port 0 and 1  Same as RTL run Cycles checked Run time
+============== ==== ====== ===================== =============== ============== ========
+throughput     6    pass   7,026 and 7,024       yes             43,243         266 s
+end_to_end     3    pass   1,237 and 1,234       yes             63,368         359 s
+fec_throughput 206  pass   7,026 and 7,018       yes             43,347         307 s
+fec_end_to_end 203  pass   6,868 and 6,881       yes             113,423        685 s
+============== ==== ====== ===================== =============== ============== ========
+
+In the RS-FEC runs the stamp counts by status, the worst stamp errors (8 ps
+and 16 ps in ``fec_throughput``, 12 ps and 17 ps in ``fec_end_to_end``) and
+the snapshots checked (19 and 50) are the same as in the RTL runs.
 
 Both runs start from unknown flops (all 512 TDATA bits are unknown at the
 release of the reset). Every control output is known from the falling edge

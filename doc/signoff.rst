@@ -191,6 +191,29 @@ the one before the frame check +231.2 / +26.8 ps and +556.2 / +10.6 ps with
 macros, and was not laid out, because the requirements let a block past
 40,000 cells be laid out at reduced size and unit by unit.
 
+On the RTL with one restart per port (d52373f), which holds the RS-FEC
+hardware, ``make synth-reduced`` gave 367,514 cells, 78,149 um2, setup
++6 ps with ideal clocks and +104 ps by the layout estimate, and hold +11 ps,
+and ``make pnr-reduced`` on four cores laid it out with the same settings.
+The following table gives its layout report.
+
+=============================== ===============================================
+Figure                          Value
+=============================== ===============================================
+Layout cells                    408,489 and 95 register-file macros
+Cell area                       61,432 um2 (macros 20,786 um2)
+Die                             420.37 um by 420.37 um, utilization 47.0 %
+Routed nets                     418,841 of 418,841
+Router DRC violations           0
+Ports with both delays          817 of 817 (11 clock or false-path inputs)
+WC setup / hold (ps)            +184.5 / +33.6, total negative slack 0
+BC setup / hold (ps)            +505.2 / +5.8, total negative slack 0
+Wall time                       8.4 min
+=============================== ===============================================
+
+The equivalence check proved the routed netlist equal to its RTL in 211 s
+(section 4). The units were not laid out alone on this RTL.
+
 2.6 Synthesis of the Time-Path Fixes
 ------------------------------------
 
@@ -378,8 +401,10 @@ Unit                 Cells    Setup (ps) Layout        Hold (ps)
 ``mtsu_regs``        23,060   +61        +117          +31
 ==================== ======== ========== ============= =============
 
-Layout, equivalence, the layout of the units and the gate-level runs were
-not run on this RTL.
+The reduced build was laid out and proved equal to its RTL on this RTL
+(section 2.5), and ``make gls`` ran on the netlist of run 2 in both modes
+(Melfi-TSU Gate-Level Simulation, section 4). The units were not laid out
+alone on it.
 
 3. Units
 ========
@@ -490,6 +515,8 @@ Netlist                    Cells        Wall (s)   Result
 ========================== ============ ========== ============================
 ``mtsu_build``, synthesis  363,357      1,500      undecided (budget), earlier
                                                    revision
+``mtsu_build``, reduced    408,489      211        equivalent, RTL with RS-FEC
+                                                   receive (d52373f)
 ``mtsu_build``, reduced    272,275      151        equivalent
 ``mtsu_lane_rx``           9,202        2          equivalent
 ``mtsu_marker_lock``       3,436        1          equivalent
