@@ -7,8 +7,11 @@ PNR_CONFIG := syn/layout/config.mk
 PNR_CORES  ?= 4
 PNR_TOP    := mtsu_build
 # The marker round timer sits in the port outside every unit, so it is
-# laid out and checked alone as well.
-PNR_UNITS  ?= $(SYNTH_UNITS) mtsu_marker_round
+# laid out and checked alone as well. The RS-FEC decoder is past 40,000
+# cells, so its parts are laid out in its place.
+FEC_DEC_PARTS := mtsu_fec_regroup mtsu_fec_syndrome mtsu_fec_keyeq mtsu_fec_search \
+                 mtsu_fec_buffer
+PNR_UNITS  ?= $(filter-out mtsu_fec_dec,$(SYNTH_UNITS)) mtsu_marker_round $(FEC_DEC_PARTS)
 
 LEC_DIR    := build/lec
 
