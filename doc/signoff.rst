@@ -212,7 +212,7 @@ Wall time                       8.4 min
 =============================== ===============================================
 
 The equivalence check proved the routed netlist equal to its RTL in 211 s
-(section 4). The units were not laid out alone on this RTL.
+(section 4). The units were laid out alone on the same RTL (section 3.1).
 
 2.6 Synthesis of the Time-Path Fixes
 ------------------------------------
@@ -403,8 +403,8 @@ Unit                 Cells    Setup (ps) Layout        Hold (ps)
 
 The reduced build was laid out and proved equal to its RTL on this RTL
 (section 2.5), and ``make gls`` ran on the netlist of run 2 in both modes
-(Melfi-TSU Gate-Level Simulation, section 4). The units were not laid out
-alone on it.
+(Melfi-TSU Gate-Level Simulation, section 4), and every unit was laid out
+alone and proved equal to its RTL (sections 3.1 and 4).
 
 3. Units
 ========
@@ -448,6 +448,47 @@ Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC s
 Every unit routed with no DRC violation and met setup and hold at both
 corners. The three units with register-file macros read the platform's own
 abstracts.
+
+On the RTL with one restart per port (d52373f), which holds the RS-FEC
+hardware, every unit was synthesized again and laid out alone with the same
+settings, one after the other on four cores. The RS-FEC decoder has 66,631
+cells, past the 40,000 at which the requirements allow a block to be laid
+out in parts, so its five parts are laid out in its place (the search holds
+the field inverse, and the codeword buffer the block cut and its second
+regrouping). The decoder's top level, a few hundred cells of wiring and
+counters, is in the reduced build only. The following table lists them, as
+the layout report measured them.
+
+====================== =========== ====== ============= ===== ============= ============= =====
+Unit                   Cells       Util.  Routed nets   DRC   WC setup/hold BC setup/hold Wall
+                                   (%)                        (ps)          (ps)          (min)
+====================== =========== ====== ============= ===== ============= ============= =====
+``mtsu_lane_rx``       22,308      47.8   22381/22381   0     +443/+56      +678/+24      1.0
+``mtsu_marker_lock``   3,757       52.4   4367/4367     0     +185/+44      +537/+17      0.8
+``mtsu_deskew``        46,101 + 48 47.3   48752/48752   0     +242/+65      +526/+15      1.4
+``mtsu_pcs_decode``    10,219      50.1   10976/10976   0     +234/+55      +584/+22      0.8
+``mtsu_lane_tracker``  7,832       47.2   8809/8809     0     +344/+57      +639/+26      0.8
+``mtsu_stamp``         36,609      47.8   39582/39582   0     +297/+37      +659/+14      1.2
+``mtsu_tod``           16,577      47.7   17119/17119   0     +319/+50      +684/+22      0.9
+``mtsu_frame_out``     52,597 + 56 46.8   55348/55348   0     +362/+55      +602/+6       1.6
+``mtsu_frame_fcs``     6,750       47.4   6988/6988     0     +440/+63      +745/+30      0.8
+``mtsu_regs``          29,806      51.1   33060/33060   0     +182/+79      +511/+35      1.1
+``mtsu_ref_capture``   15,731 + 6  47.6   16737/16737   0     +269/+60      +633/+10      0.8
+``mtsu_servo``         11,180      49.0   12160/12160   0     +236/+55      +635/+24      0.7
+``mtsu_rate_hist``     10,713      49.0   11243/11243   0     +538/+50      +705/+21      0.6
+``mtsu_marker_round``  57          52.8   61/61         0     +661/+82      +771/+38      0.5
+``mtsu_fec_regroup``   2,187       55.0   2444/2444     0     +345/+88      +617/+41      0.6
+``mtsu_fec_syndrome``  8,390       48.0   8648/8648     0     +238/+80      +573/+36      0.7
+``mtsu_fec_keyeq``     14,932      47.8   15043/15043   0     +603/+88      +736/+38      0.8
+``mtsu_fec_search``    16,430      47.3   16487/16487   0     +550/+47      +702/+18      0.9
+``mtsu_fec_buffer``    30,016 + 17 47.3   31154/31154   0     +338/+65      +592/+7       0.9
+====================== =========== ====== ============= ===== ============= ============= =====
+
+All nineteen routed with no DRC violation and met setup and hold at both
+corners, in 17.1 minutes of flow time together. The worst setup slack is
++182 ps at WC (the register block) and the worst hold slack +6 ps at BC
+(the frame output). The equivalence check proved every routed netlist equal
+to its RTL (section 4).
 
 The register block alone has 4,783 ports, more than every second track of its
 die edge can take, so its pins may use every track (``PLACE_PINS_ARGS``). That
@@ -517,6 +558,7 @@ Netlist                    Cells        Wall (s)   Result
                                                    revision
 ``mtsu_build``, reduced    408,489      211        equivalent, RTL with RS-FEC
                                                    receive (d52373f)
+19 units of d52373f        57 to 52,597 0 to 19    equivalent, each (section 3.1)
 ``mtsu_build``, reduced    272,275      151        equivalent
 ``mtsu_lane_rx``           9,202        2          equivalent
 ``mtsu_marker_lock``       3,436        1          equivalent

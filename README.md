@@ -81,11 +81,10 @@ the interval and control block rows, and the other test rows keep the
 figures of `eda7830`.
 The coverage report was run again over that run's data once the RS-FEC
 units' constant functions were excluded. `make synth` and `make
-synth-units` ran on the RTL of `d52373f`. `make gls`, `make pnr-reduced`
-and its equivalence check ran on the same RTL after the CI run. The layouts
-of the units alone were not run on the RTL with RS-FEC receive, so that row
-gives release 1.0's figures, measured on `7054d2c`. Later commits change
-documents, the coverage exclusions and the gate-level test list only. This revision names no release, because that sign-off is not
+synth-units` ran on the RTL of `d52373f`. `make gls`, the layouts of the
+reduced build and of every unit and their equivalence checks ran on the same
+RTL after the CI run. Later commits change documents, the coverage
+exclusions, the gate-level test list and the layout's unit list only. This revision names no release, because that sign-off is not
 complete. Each row
 names the make target that produced it. Targets are those of the
 requirements. The full tables are in `doc/verification.rst`,
@@ -120,8 +119,8 @@ requirements. The full tables are in `doc/verification.rst`,
 | Whole design, default build with RS-FEC hardware, RAMs on register-file macros, ASAP7 slow corner | 0 ps or more | 669,016 cells, 159,097 um2; setup +10 ps with ideal clocks (no endpoint below zero), +101 ps by the layout estimate, hold +9 ps; crossings timed and met (+1,357 ps setup, +31 ps hold); synthesized at high effort against the clocks less 100 ps of margin, reported against the plain clocks; medium effort missed by 115 ps | `make synth` |
 | Gate-level runs of the default build from unknown state, `throughput` and `end_to_end` at 2 ports in PCS mode, `fec_throughput` and `fec_end_to_end` in RS-FEC mode | pass, every control output known from reset | all four pass on the netlist of `make synth`, with the frame and stamp figures of the RTL runs, control outputs known from the second clock edge in reset | `make gls` |
 | Layout of the reduced build (1 port, deskew depth 16) with the RS-FEC hardware, ASAP7, 575 MHz core and 402.83 MHz lane clocks, WC and BC, platform's register-file views | every net routed, no DRC violation, no negative slack | 418,841 of 418,841 nets routed, 0 violations, WC setup +185 ps and hold +34 ps, BC setup +505 ps and hold +6 ps, 95 register-file macros, 8.4 min on 4 cores (release 1.0: 281,292 nets, WC +237 / +31 ps, BC +538 / +10 ps) | `make pnr-reduced` |
-| Release 1.0: layout of every unit alone, the rate history unit included, same settings | as above | 14 of 14 units routed with 0 violations and no negative slack at WC and BC; worst WC setup +176 ps (register block), worst hold +6 ps (reference capture and frame output at BC) | `make pnr` |
-| Equivalence of the routed netlists | proved | reduced build with the RS-FEC hardware equivalent to its RTL (211 s); release 1.0: reduced build (151 s) and all 14 units | `make pnr-reduced`, `make pnr` |
+| Layout of every unit alone, the RS-FEC decoder as its five parts, same settings | as above | 19 of 19 routed with 0 violations and no negative slack at WC and BC; worst WC setup +182 ps (register block), worst hold +6 ps (frame output at BC); release 1.0: 14 of 14 | `make pnr` |
+| Equivalence of the routed netlists | proved | reduced build with the RS-FEC hardware (211 s) and all 19 units equivalent to their RTL | `make pnr` |
 
 The requirements allow a block past 40,000 cells to be laid out at a reduced
 size or unit by unit, so the reduced build (1 port, deskew depth 16) and the
@@ -142,7 +141,7 @@ Each line gives an issue and its reason.
 - Several details of IEEE 802.3 clause 91 could not be confirmed from a public source, so the interface specification (section 10) states each as the block's own rule and the model follows it: that the transmitter transcodes the blocks as the PCS scrambled them and the receiver restores the first control block's type by descrambling the kept nibble and scrambling the removed nibble back into the history; that bits 1 to 4 of a transcoded block are the first sync-header bit of each block (1 for a control block); the mapping of the 20 markers onto the FEC lanes and the value of the 5 pad bits (the block ignores them, the model sends zeros); the bit and symbol order of a codeword and the roots alpha^0 to alpha^13 of the generator. Only the header bit, the four block flags and the keeping of the type's first nibble were confirmed, from Intel's application note AN 846, section 5.6.5, a vendor's description rather than the standard.
 - A transcoded block whose kept nibble names no control type, or that has bit 0 clear and no control flag, decodes as error blocks by the decoder's own rules (design document, section 4.6.1), which clause 91 was not read for.
 - The RS-FEC decoder's proofs are bounded (90, 42 and 52 cycles) and reach only the first codeword after a reset or a clear, so that every codeword leaves whole, once and in order, the latency bound (143 cycles, stalls excluded) and the room of the row ring are shown by the simulation runs of the proof harness only. An unbounded proof was tried and did not close (formal proofs, section 7). The specification gives no limit on how long the descrambler may hold the decoder's output, and the harness takes its own (a stall debt of 24 rows; the ring overflows past 56).
-- The units were not laid out alone on the RTL with RS-FEC receive, so their layout and equivalence rows give release 1.0. The RS-FEC decoder alone has 66,631 cells, past the 40,000 at which the requirements allow a unit to be laid out in parts.
+- The RS-FEC decoder (66,631 cells) is laid out as its five parts, so its top level, a few hundred cells of wiring and counters, is laid out and checked only inside the reduced build.
 - `make synth` meets 575 MHz with ideal clocks (+10 ps) only because synthesis aims at the clocks less 100 ps, which absorbs most of the redraw of the gate order that any RTL change causes, and, on the RTL with one restart per port, only at high effort. At medium effort that RTL missed by 115 ps on unbuffered fan-out of the register port's decode, whose RTL had not changed (sign-off, section 2.10). Even with the margin, the first netlist with RS-FEC receive missed by 144 ps on the error search's root list, which now forms in two stages (sign-off, section 2.9), and the first two netlists with the rate history missed by 48 ps and 29 ps (section 2.8).
 - The lane front end's marker search took 8,770 cells per lane against the plan's budget of about 8,000 when it was last measured alone, before its compares became 64-bit vectors, and the front end grew from 8,436 to 20,473 cells per lane (`make synth-units`).
 - The RS-FEC decoder holds a codeword's first row 99 cycles before its first block leaves, against about 75 in the plan, because it releases a codeword only after all 20 of its rows have passed the parity check. The row-0 chunk records of the codewords in flight (tags, lanes and depths of up to eight codewords per port) are held in flops without parity, as start records and the stamp pipeline are in both modes, so an upset there can give a wrong stamp marked valid (interface specification, section 10.6).
