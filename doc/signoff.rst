@@ -592,7 +592,7 @@ Check                              Status
 Layout of the default build        Not run on this revision. The requirements
                                    let a block past 40,000 cells be laid out
                                    at reduced size and unit by unit, and the
-                                   reduced build and the fourteen units
+                                   reduced build and the nineteen units
                                    stand in for it. Its one earlier layout, on RAMs
                                    of ``fakeregfile_128x64``, stopped in
                                    detailed routing with 7,764 violations
