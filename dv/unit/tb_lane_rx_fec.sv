@@ -725,6 +725,15 @@ module tb_lane_rx_fec;
     end
   endtask
 
+  // loss of lock after a restart in RS-FEC mode, then lock again
+  task automatic expect_relock(input string what, input int i);
+    expect_unlock($sformatf("%s %0d", what, i));
+    expect_seen(1'b1, what);
+    exp_from  = gen_n;
+    exp_state = EXP_LOCK;
+    expect_lock($sformatf("%s %0d", what, i));
+  endtask
+
   // Restarts with the mode kept, as on an interval change, and pairs a few
   // core cycles apart, the second arriving while the first is in flight.
   // No chunk may follow a restart pulse until the lane has locked again, and
@@ -734,11 +743,7 @@ module tb_lane_rx_fec;
       mid_interval();
       change_mode(1'b1);
       exp_state = EXP_NONE;
-      expect_unlock($sformatf("port restart %0d", i));
-      expect_seen(1'b1, "port restart");
-      exp_from  = gen_n;
-      exp_state = EXP_LOCK;
-      expect_lock($sformatf("port restart %0d", i));
+      expect_relock("port restart", i);
     end
 
     for (int i = 0; i < 4; i++) begin
@@ -747,11 +752,7 @@ module tb_lane_rx_fec;
       exp_state = EXP_NONE;
       core_cycles_wait(1 + rand_below(8));
       change_mode(1'b1);
-      expect_unlock($sformatf("two port restarts %0d", i));
-      expect_seen(1'b1, "two port restarts");
-      exp_from  = gen_n;
-      exp_state = EXP_LOCK;
-      expect_lock($sformatf("two port restarts %0d", i));
+      expect_relock("two port restarts", i);
     end
 
     // to PCS mode and straight back
@@ -761,11 +762,7 @@ module tb_lane_rx_fec;
       exp_state = EXP_NONE;
       core_cycles_wait(rand_below(8));
       change_mode(1'b1);
-      expect_unlock($sformatf("PCS mode and back %0d", i));
-      expect_seen(1'b1, "PCS mode and back");
-      exp_from  = gen_n;
-      exp_state = EXP_LOCK;
-      expect_lock($sformatf("PCS mode and back %0d", i));
+      expect_relock("PCS mode and back", i);
     end
 
     // to RS-FEC mode and straight back, which must leave the lane in PCS mode
