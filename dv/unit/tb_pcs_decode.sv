@@ -985,16 +985,22 @@ module tb_pcs_decode;
     end
   endtask
 
-  // drain with a frame open, then abort
-  task automatic abort_open_frame(input bit by_fault);
+  // Input paused with a frame open and every output drained. The reference
+  // aborts here, because the next edge closes the frame before the monitor
+  // runs again.
+  task automatic drain_open_frame();
     while (!ref_open || in_valid || fec_valid) begin
       @(negedge clk);
       pause = ref_open;
     end
     pause = 1;
     drain_outputs();
-    // the next edge closes the frame, before the monitor runs again
     ref_abort();
+  endtask
+
+  // drain with a frame open, then abort
+  task automatic abort_open_frame(input bit by_fault);
+    drain_open_frame();
     if (by_fault) begin
       fault = 1'b1;
       @(negedge clk);
@@ -1011,13 +1017,7 @@ module tb_pcs_decode;
   int unsigned restarts = 0;
 
   task automatic restart_open_frame();
-    while (!ref_open || in_valid || fec_valid) begin
-      @(negedge clk);
-      pause = ref_open;
-    end
-    pause = 1;
-    drain_outputs();
-    ref_abort();
+    drain_open_frame();
     restart = 1'b1;
     @(negedge clk);
     restart = 1'b0;
