@@ -1224,13 +1224,31 @@ static block_t mix_start(port_t *p, long long round, int lane, int note)
   return start_block();
 }
 
+/* Next block of a frame body: eight data bytes, or a terminate block
+ * with the 0 to 7 bytes that are left. */
+static block_t body_block(port_t *p, const frame_t *f)
+{
+  int left = f->len - p->frame_pos;
+  int count = left >= 8 ? 8 : left;
+  int shift = left >= 8 ? 0 : 8;
+  block_t b;
+  int i;
+
+  b.hdr = left >= 8 ? HDR_DATA : HDR_CTRL;
+  b.payload = left >= 8 ? 0 : term_type[left];
+  for (i = 0; i < count; i++) {
+    b.payload |= (uint64_t)f->data[p->frame_pos + i] << (8 * i + shift);
+  }
+  p->frame_pos += count;
+  return b;
+}
+
 /* A start that cuts a frame opens the next one, so it is always recorded
  * as a frame, even once the traffic or the mix is turned off. */
 static block_t mix_block(port_t *p, long long round, int lane)
 {
   block_t b;
   int kind;
-  int i;
 
   /* frame body */
   if (p->in_frame) {
@@ -1245,22 +1263,10 @@ static block_t mix_block(port_t *p, long long round, int lane)
       }
       return control_block(p, kind);
     }
-    if (left >= 8) {
-      b.hdr = HDR_DATA;
-      b.payload = 0;
-      for (i = 0; i < 8; i++) {
-        b.payload |= (uint64_t)f->data[p->frame_pos + i] << (8 * i);
-      }
-      p->frame_pos += 8;
-      return b;
+    b = body_block(p, f);
+    if (left < 8) {
+      mix_end(p, round, lane, MTSU_CTRL_TERM + left);
     }
-    b.hdr = HDR_CTRL;
-    b.payload = term_type[left];
-    for (i = 0; i < left; i++) {
-      b.payload |= (uint64_t)f->data[p->frame_pos + i] << (8 * (i + 1));
-    }
-    p->frame_pos += left;
-    mix_end(p, round, lane, MTSU_CTRL_TERM + left);
     return b;
   }
 
@@ -1297,7 +1303,6 @@ static block_t aggregate_block(port_t *p, int port, long long round, int lane)
   if (p->in_frame) {
     frame_t *f = &p->frames[p->frame_index];
     int left = f->len - p->frame_pos;
-    int i;
 
     if (p->frame_options & (MTSU_DIR_ERR_AFTER_START | MTSU_DIR_TERM_EMPTY)) {
       p->in_frame = 0;
@@ -1316,24 +1321,12 @@ static block_t aggregate_block(port_t *p, int port, long long round, int lane)
       p->gap_left = p->frame_gap;
       return error_block();
     }
-    if (left >= 8) {
-      b.hdr = HDR_DATA;
-      b.payload = 0;
-      for (i = 0; i < 8; i++) {
-        b.payload |= (uint64_t)f->data[p->frame_pos + i] << (8 * i);
-      }
-      p->frame_pos += 8;
-      return b;
+    b = body_block(p, f);
+    if (left < 8) {
+      p->in_frame = 0;
+      f->last_block = p->block_now;
+      p->gap_left = p->frame_gap;
     }
-    b.hdr = HDR_CTRL;
-    b.payload = term_type[left];
-    for (i = 0; i < left; i++) {
-      b.payload |= (uint64_t)f->data[p->frame_pos + i] << (8 * (i + 1));
-    }
-    p->frame_pos += left;
-    p->in_frame = 0;
-    f->last_block = p->block_now;
-    p->gap_left = p->frame_gap;
     return b;
   }
 
