@@ -84,7 +84,10 @@ units' constant functions were excluded. `make synth` and `make
 synth-units` ran on the RTL of `d52373f`. `make gls`, the layouts of the
 reduced build and of every unit and their equivalence checks ran on the same
 RTL after the CI run. Later commits change documents, the coverage
-exclusions, the gate-level test list and the layout's unit list only. This revision names no release, because that sign-off is not
+exclusions, the gate-level test list and the layout's unit list, and
+three refactors of testbench tasks and of the model's frame blocks, after
+which the affected unit tests and four top-level rows ran again in both
+simulators with the same figures; the whole CI was not run again. This revision names no release, because that sign-off is not
 complete. Each row
 names the make target that produced it. Targets are those of the
 requirements. The full tables are in `doc/verification.rst`,
